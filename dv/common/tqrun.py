@@ -1,0 +1,83 @@
+# =============================================================================
+# tqrun.py : build and run one cocotb bench on Verilator
+# =============================================================================
+import os
+import pathlib
+import sys
+import xml.etree.ElementTree as ET
+
+from cocotb_tools.runner import get_runner
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+RTL = ROOT / "rtl"
+SIM_ARGS = [
+    "--assert",
+    "-Wno-fatal",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-O2",
+]
+
+
+def read_filelist(path):
+    """Source files of a .f list and its -F includes, relative to each list's folder."""
+    path = pathlib.Path(path)
+    files = []
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line or line.startswith("+incdir"):
+            continue
+        if line.startswith("-F "):
+            files += read_filelist(path.parent / line[3:].strip())
+            continue
+        files.append(str((path.parent / line).resolve()))
+    return files
+
+
+def failures(results_xml):
+    tree = ET.parse(results_xml)
+    count = 0
+    total = 0
+    for case in tree.iter("testcase"):
+        total += 1
+        if case.find("failure") is not None or case.find("error") is not None:
+            count += 1
+    if total == 0:
+        return 1
+    return count
+
+
+def run_bench(name, toplevel, sources, test_module, test_dir, seed=1,
+              parameters=None, extra_args=(), testcase=None, coverage=False):
+    """Build toplevel into build/sim/<name> and run test_module; exit nonzero on failure."""
+    build_dir = ROOT / "build" / "sim" / name
+    args = list(SIM_ARGS) + list(extra_args)
+    if coverage or os.environ.get("TQ_COVERAGE") == "1":
+        args += ["--coverage-line", "--coverage-user"]
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[str(s) for s in sources],
+        includes=[str(RTL)],
+        hdl_toplevel=toplevel,
+        build_dir=build_dir,
+        build_args=args,
+        parameters=parameters or {},
+        always=False,
+        timescale=("1ns", "1ps"),
+    )
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        test_dir=str(test_dir),
+        build_dir=build_dir,
+        seed=seed,
+        testcase=testcase,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir),
+                                                   os.environ.get("PYTHONPATH", "")])},
+    )
+    failed = failures(results)
+    if failed:
+        print(f"{name}: {failed} failing test(s)", file=sys.stderr)
+        sys.exit(1)
+    print(f"{name}: pass")
