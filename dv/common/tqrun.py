@@ -9,7 +9,8 @@ import xml.etree.ElementTree as ET
 from cocotb_tools.runner import get_runner
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-RTL = ROOT / "rtl"
+RTL = pathlib.Path(os.environ.get("TQ_RTL_DIR", ROOT / "rtl")).resolve()
+BUILD = pathlib.Path(os.environ.get("TQ_BUILD_DIR", ROOT / "build" / "sim")).resolve()
 SIM_ARGS = [
     "--assert",
     "-Wno-fatal",
@@ -49,8 +50,8 @@ def failures(results_xml):
 
 def run_bench(name, toplevel, sources, test_module, test_dir, seed=1,
               parameters=None, extra_args=(), testcase=None, coverage=False):
-    """Build toplevel into build/sim/<name> and run test_module; exit nonzero on failure."""
-    build_dir = ROOT / "build" / "sim" / name
+    """Build toplevel into BUILD/<name> and run test_module; exit nonzero on failure."""
+    build_dir = BUILD / name
     args = list(SIM_ARGS) + list(extra_args)
     if coverage or os.environ.get("TQ_COVERAGE") == "1":
         args += ["--coverage-line", "--coverage-user"]
