@@ -274,6 +274,9 @@ BX of a slot whose window has closed                        Dropped, late
 Any other BX                                                Dropped, unmatched
 ==========================================================  ==================
 
+While the block is unaligned, and until the first ``vtx_open`` after a
+reset or resync, the vertex link is ignored and nothing is counted.
+
 On ``vtx_freeze`` (cycle 74) the slot of the event is frozen into a
 two-entry table indexed by tag bit 0. The entry holds the stored z0, or
 Z0_DEF of the event's epoch with the missing flag set when no word was
