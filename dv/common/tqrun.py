@@ -74,7 +74,7 @@ def run_bench(name, toplevel, sources, test_module, test_dir, seed=1,
         seed=seed,
         testcase=testcase,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
-        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(test_dir),
+        extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(test_dir),
                                                    os.environ.get("PYTHONPATH", "")])},
     )
     failed = failures(results)
