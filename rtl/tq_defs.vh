@@ -234,10 +234,10 @@
 `define TQ_DEF_Z0_WIN      10'd20
 `define TQ_DEF_Z0_DEF      10'sd0
 `define TQ_DEF_ETA_FWD     11'd500
-`define TQ_DEF_C_MED       (-12'sd64)
+`define TQ_DEF_C_MED       12'sd64
 `define TQ_DEF_C_IRMS      8'd32
 `define TQ_DEF_C_PTCUT     14'd4
-`define TQ_DEF_F_MED       12'sd0
+`define TQ_DEF_F_MED       12'sd64
 `define TQ_DEF_F_IRMS      8'd32
 `define TQ_DEF_F_PTCUT     14'd8
 // resolution LUT entry i is RES_BASE + RES_STEP * i

@@ -113,7 +113,7 @@ def test_pion():
 def test_photon_with_soft_track():
     # 20 GeV EM cluster, 2 GeV track at dR2 8, no hadronic cluster
     event = EventSpec(trk=[[obj(8, 290, 2)], [], []], em=[[obj(80, 288, 0)], []])
-    result, record, _ = run_one(event)
+    result, record, _ = run_one(event, Config(c_med=-64))
     info = region_of(record, 4)
     photon = info["neutral_link"][15]
     assert photon["id"] == words.ID_PHOTON and photon["pt"] == 72
@@ -132,7 +132,7 @@ def test_photon_with_soft_track():
 def test_electron_next_to_neutral_hadron():
     event = EventSpec(trk=[[obj(80, 288, 0)], [], []], em=[[obj(84, 289, 1)], []],
                       had=[[obj(100, 298, 10)], []])
-    _, record, _ = run_one(event)
+    _, record, _ = run_one(event, Config(c_med=-64))
     info = region_of(record, 4)
     assert info["charged"][0]["id"] == words.ID_ELECTRON
     assert info["neutral_link"][15] is None

@@ -37,10 +37,10 @@ class Config:
     z0_win:    int = 20
     z0_def:    int = 0
     eta_fwd:   int = 500
-    c_med:     int = -64
+    c_med:     int = 64
     c_irms:    int = 32
     c_ptcut:   int = 4
-    f_med:     int = 0
+    f_med:     int = 64
     f_irms:    int = 32
     f_ptcut:   int = 8
     orbit_len: int = 594
