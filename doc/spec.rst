@@ -135,7 +135,7 @@ Input header beats at the ports                            0
 Header registered, ``ing_hdr`` from tq_ctrl                1
 Last object beat at the ports                              47
 Event status from tq_ingress (``ing_evt_valid``)           51
-Read bank holds event N (until cycle 100)                  52
+Read bank holds event N (until cycle 99)                   52
 Region read strobe ``rb_rd``                               52
 Region into tq_link (``link_start``)                       53
 Last port cycle on which a vertex word is accepted         72
@@ -196,7 +196,7 @@ clusters, 12 EM clusters and 2 muons.
 
 On the cycle that ``lane_sof`` arrives, the merged lists of the finished
 event are written into the read bank and the fill lists restart empty with
-that cycle's lanes. The read bank of event N is valid on cycles 52 to 100.
+that cycle's lanes. The read bank of event N is valid on cycles 52 to 99.
 On ``rb_rd`` the selected region's lists are registered and presented on
 the next cycle with ``rb_valid``. Entry k of a list is object k; valid
 entries are packed from entry 0.

@@ -1,1 +1,2 @@
+tq_regbuf_list.v
 tq_regbuf.v
