@@ -210,9 +210,9 @@ the table below.
 ===================  ===================================================
 Reset                Effect
 ===================  ===================================================
-aresetn alone        On its first cycle, every datapath pipeline, vertex
-                     slot and output register is cleared, and m_pf tvalid
-                     goes low. The links are ignored and the block is
+aresetn alone        The first clock edge that samples aresetn low clears
+                     every datapath pipeline, vertex slot and output
+                     register, so m_pf tvalid is low from the next cycle. The links are ignored and the block is
                      unaligned until the next orbit-start header on the
                      reference port after aresetn rises. Staging
                      registers, banks, epoch and status keep their values.
@@ -229,4 +229,235 @@ one cycle.
 6 Registers
 ===========
 
-The register map and the APB behaviour are given in this section.
+The register file sits on the APB4 slave and is clocked by clk. It holds
+the staging copy of the configuration, the commit and command bits, the
+alignment reference and the status of the block. The configuration that the
+datapath uses lives in two banks behind the staging copy and is not visible
+on APB. The register layout is also delivered as a C header
+(sw/tq_pfc_regs.h), generated from the same table as this section by
+scripts/gen_regs.py.
+
+6.1 Bus behaviour
+-----------------
+
+Addresses are 12-bit byte addresses of 32-bit words, and paddr[1:0] is
+ignored. Every access takes exactly one wait state. pready is low on the
+first cycle of the access phase and high on the second, which completes the
+access. pstrb selects the bytes written, and bytes not selected keep their
+value. pprot is ignored. prdata is zero except on the completing cycle of
+a read.
+
+A read returns the value that the register held on the first cycle of its
+access phase. A write takes effect at the end of its completing cycle, so
+a read issued afterwards returns the new value. pslverr is raised with
+pready, and only then, in the cases listed below. A write that raises
+pslverr changes nothing.
+
+=================================================  ==========================
+Access                                             pslverr
+=================================================  ==========================
+Read or write of an unmapped offset                Set, read data zero
+Write to a register of access type RO              Set
+Write to an ST register while COMMIT is set        Set
+Write to CONE_LINK or CONE_PUPPI breaking a limit  Set
+Write of ORBIT_LEN below 4                         Set
+Any other access                                   Clear
+=================================================  ==========================
+
+6.2 Register map
+----------------
+
+The registers are listed in the table below. The access types are RO (read
+only), RW (read and write), ST (staging copy of a configuration item, read
+and write) and W1C (write one to clear). Bits not listed read as zero and
+are ignored on writes. Signed fields are two's complement in their own
+width and are not sign-extended on reads.
+
+===========  ==========  ======  ==========  ================================================
+Offset       Register    Access  Reset       Description
+===========  ==========  ======  ==========  ================================================
+0x000        ID          RO      0x54515046  Block identification
+0x004        LATENCY     RO      0x00000085  Input header to output header, cycles
+0x008        CTRL        RW      0x00000000  Commit and commands
+0x00C        REF_PORT    RW      0x00000000  Alignment reference port
+0x010        STATE       RO      0x00000000  Frame state
+0x014        EVENT       RO      0x00000000  Newest event number
+0x018        ORBIT       RO      0x00000000  Orbit number of the newest event
+0x01C        ERR         W1C     0x00000000  Sticky status bits
+0x100        PHI_CTR     ST      0x00000000  Sector phi centre P
+0x104        CONE_LINK   ST      0x00080C18  Link cone radii
+0x108        CONE_PUPPI  ST      0x00004002  PUPPI cone radii
+0x10C        Z0_WIN      ST      0x00000014  Vertex window
+0x110        Z0_DEF      ST      0x00000000  Default vertex z0
+0x114        EM_THR      ST      0x00000008  Photon threshold
+0x118        ETA_FWD     ST      0x000001F4  Forward boundary on the eta magnitude
+0x11C        C_MED       ST      0x00000FC0  Central PUPPI median
+0x120        C_IRMS      ST      0x00000020  Central PUPPI inverse RMS
+0x124        C_PTCUT     ST      0x00000004  Central PUPPI pT cut
+0x128        F_MED       ST      0x00000000  Forward PUPPI median
+0x12C        F_IRMS      ST      0x00000020  Forward PUPPI inverse RMS
+0x130        F_PTCUT     ST      0x00000008  Forward PUPPI pT cut
+0x134        ORBIT_LEN   ST      0x00000252  Orbit length in events
+0x140-0x17C  RES[i]      ST                  Resolution LUT entry i, reset 8 + 10 i
+0x180-0x1C0  CDF[i]      ST                  Chi-square CDF entry i, reset from the CDF table
+0x200-0x264  COUNT[i]    W1C                 Status counter i, write 1 to bit 0 to clear
+===========  ==========  ======  ==========  ================================================
+
+The fields of the registers are given in the table below.
+
+==========  =====  =========  ===================================================
+Register    Bits   Field      Meaning
+==========  =====  =========  ===================================================
+ID          31:0   ID         ASCII TQPF
+LATENCY     31:0   L          Latency L
+CTRL        0      COMMIT     Staging copy pending, cleared by the snapshot
+CTRL        1      RESYNC     Write 1 to clear the datapath and re-align, reads 0
+CTRL        2      CLEAR      Write 1 to clear every counter and ERR bit, reads 0
+REF_PORT    2:0    PORT       Port index used at the next alignment
+STATE       0      EPOCH      Epoch of the newest event
+STATE       1      ALIGNED    Block aligned
+EVENT       31:0   EVENT      Event number, 0 at the aligning event
+ORBIT       31:0   ORBIT      Orbit starts since the aligning event
+ERR         25:0   ERR[i]     Counter i has counted
+PHI_CTR     10:0   PHI_CTR    Signed, pi/720
+CONE_LINK   6:0    R_HAD      Hadronic cone
+CONE_LINK   14:8   R_EM       EM cone
+CONE_LINK   22:16  R_MU       Muon cone
+CONE_PUPPI  6:0    R_PMIN     Inner radius, at least 1
+CONE_PUPPI  14:8   R_PMAX     Outer radius
+Z0_WIN      9:0    Z0_WIN     Track z0 units
+Z0_DEF      9:0    Z0_DEF     Signed, track z0 units
+EM_THR      13:0   EM_THR     0.25 GeV
+ETA_FWD     10:0   ETA_FWD    pi/720
+C_MED       11:0   MED        Signed, 6 fractional bits
+C_IRMS      7:0    IRMS       6 fractional bits
+C_PTCUT     13:0   PTCUT      0.25 GeV
+F_MED       11:0   MED        Signed, 6 fractional bits
+F_IRMS      7:0    IRMS       6 fractional bits
+F_PTCUT     13:0   PTCUT      0.25 GeV
+ORBIT_LEN   9:0    ORBIT_LEN  At least 4
+==========  =====  =========  ===================================================
+
+6.3 Configuration staging and commit
+------------------------------------
+
+Software writes the ST registers, which form the staging copy, and then
+sets COMMIT. The snapshot is taken on the ing_hdr cycle (cycle 1) of the
+next event that begins an orbit, including the aligning event after a
+reset or a resync. On that cycle, when COMMIT is set, the staging copy is
+copied into the bank not in use, the epoch flips to that bank and COMMIT
+clears. That event's tag and output header carry the new epoch, and the
+copied bank holds the new values from cycle 2 of the event. Without COMMIT
+the banks and the epoch stay as they are, so a table rewritten over several
+orbit starts is never used half written. ORBIT_LEN is read from the bank of
+the current epoch, so a new orbit length applies from the orbit that takes
+the snapshot.
+
+The bank of the current epoch is never written. Because the orbit has at
+least 4 events and L is less than four frames, the bank replaced by a
+snapshot is no longer used by any event in flight.
+
+The rules below settle requests that meet on one cycle.
+
+* The snapshot decision uses COMMIT as it was before the ing_hdr cycle.
+* A write to CTRL completing on the snapshot cycle takes effect after the
+  snapshot. A COMMIT set on that cycle waits for the next orbit start, and
+  a COMMIT clear on that cycle does not cancel the snapshot.
+* A write to an ST register is refused while COMMIT is set, so a staging
+  write completing on the snapshot cycle is refused. A staging write
+  completing on the next cycle is accepted. Software clears COMMIT to
+  cancel a pending update.
+
+Writes are checked against every cone limit of the design specification
+(section "Cone limits"), with the other radii taken from the staging copy.
+R_PMIN must also be at least 1 and at most R_PMAX. The three link radii sit
+in one register, so they can be changed together in one write. The CDF
+entries must not decrease with the index, which is not checked.
+
+REF_PORT is not staged. A new value is used from the next alignment on.
+
+6.4 Status
+----------
+
+Every status counter is 32 bits wide, saturates at 2^32 - 1 and is cleared
+by a write with bit 0 set in byte 0, or by CTRL.CLEAR. Bit i of ERR is set
+on every cycle that counter i increments and stays set until a one is
+written to it or CTRL.CLEAR is written. The counters and their offsets are
+listed in the table below.
+
+=====  ======  =============  ============================================
+Index  Offset  Counter        Counts
+=====  ======  =============  ============================================
+0      0x200   DROP_TRK       Tracks dropped from full lists
+1      0x204   DROP_HAD       Hadronic clusters dropped from full lists
+2      0x208   DROP_EM        EM clusters dropped from full lists
+3      0x20C   DROP_MU        Muons dropped from full lists
+4      0x210   OUT_TRUNC      Core candidates ranked past the output slots
+5      0x214   VTX_MISS       Events without a stored vertex word
+6      0x218   VTX_LATE       Vertex words after their window
+7      0x21C   VTX_UNMATCHED  Vertex words matching no open slot
+8      0x220   VTX_DUP        Second vertex words for one event
+9      0x224   OOS            Objects outside the sector
+10     0x228   ALIGN_TRK0     Alignment errors on port 0
+11     0x22C   ALIGN_TRK1     Alignment errors on port 1
+12     0x230   ALIGN_TRK2     Alignment errors on port 2
+13     0x234   ALIGN_HAD0     Alignment errors on port 3
+14     0x238   ALIGN_HAD1     Alignment errors on port 4
+15     0x23C   ALIGN_EM0      Alignment errors on port 5
+16     0x240   ALIGN_EM1      Alignment errors on port 6
+17     0x244   ALIGN_MU       Alignment errors on port 7
+18     0x248   PROTO_TRK0     Protocol errors on port 0
+19     0x24C   PROTO_TRK1     Protocol errors on port 1
+20     0x250   PROTO_TRK2     Protocol errors on port 2
+21     0x254   PROTO_HAD0     Protocol errors on port 3
+22     0x258   PROTO_HAD1     Protocol errors on port 4
+23     0x25C   PROTO_EM0      Protocol errors on port 5
+24     0x260   PROTO_EM1      Protocol errors on port 6
+25     0x264   PROTO_MU       Protocol errors on port 7
+=====  ======  =============  ============================================
+
+The drop counters add the drop counts reported by tq_ingress for each
+event, OUT_TRUNC adds the per-region truncation counts and OOS adds the
+number of out-of-sector objects of each cycle. The other counters add one
+per occurrence.
+
+EVENT and ORBIT show the newest event from its ing_hdr cycle on. ORBIT
+counts the orbit starts after the aligning event, which is orbit 0.
+
+The outcome of requests that meet on one counter or ERR bit in one cycle
+is given in the table below.
+
+==================================  ========================================
+Requests on the same cycle          Outcome
+==================================  ========================================
+Read and increment                  The read returns the value before the
+                                    increment
+Clear and increment                 The counter holds the increment's amount
+Clear of an ERR bit and its set     The bit stays set
+==================================  ========================================
+
+6.5 Resets
+----------
+
+The effect of each reset on the registers is given in the table below.
+A reset acts on the cycles it is low and takes effect at the end of each.
+
+==================  ========================================================
+Reset               Registers
+==================  ========================================================
+presetn alone       Staging copy, CTRL, REF_PORT, counters and ERR take
+                    their reset values. pready stays low while presetn is
+                    low, and an access held in its access phase completes
+                    after presetn rises. Banks and epoch are kept.
+aresetn alone       STATE.ALIGNED, EVENT and ORBIT are cleared and the block
+                    is unaligned. Staging copy, CTRL, REF_PORT, banks, epoch
+                    and status are kept, and APB accesses complete normally.
+Both together       As both above, and both banks take the reset values of
+                    the ST registers with epoch 0.
+==================  ========================================================
+
+A snapshot that is due on the first cycle of presetn is still taken,
+because COMMIT clears at the end of that cycle. A write of CTRL.RESYNC
+holds the datapath in reset for the cycle after the write completes. The
+block then aligns again on the next orbit-start header on the REF_PORT
+port.

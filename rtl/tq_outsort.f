@@ -1,1 +1,2 @@
+tq_outsort_rank.v
 tq_outsort.v

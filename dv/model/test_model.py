@@ -366,8 +366,8 @@ def test_reset_cuts_frame():
     trace.resets = [(start, start)]
     result = Model(Config(orbit_len=4)).run(trace)
     frame = result.frames[0]
-    assert frame.cut == start
-    assert all(frame.beats[s][b] == (0, 0, 0, 0) for s in range(3) for b in range(20, 48))
+    assert frame.cut == start + 1
+    assert all(frame.beats[s][b] == (0, 0, 0, 0) for s in range(3) for b in range(21, 48))
     assert frame.beats[0][0][0] == 1
     assert result.frames[1].header_cycle == trace.event_cycles[4] + 133
 

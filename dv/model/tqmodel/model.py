@@ -373,19 +373,22 @@ class Model:
             kill = event["kill"]
             if kill is not None:
                 event_log = [item for item in event_log if item[0] < kill]
-                if kill <= frame.cycle(FRAME - 1):
-                    frame.cut = kill
+                # the output registers clear on the edge that samples aresetn
+                # low, so the beat of the reset's first cycle still leaves
+                cut = kill + 1
+                if cut <= frame.cycle(FRAME - 1):
+                    frame.cut = cut
                     for stream in range(3):
                         for beat in range(FRAME):
-                            if frame.cycle(beat) >= kill:
+                            if frame.cycle(beat) >= cut:
                                 frame.beats[stream][beat] = (0, 0, 0, 0)
-                event["killed"] = kill <= frame.cycle(FRAME - 1)
+                event["killed"] = cut <= frame.cycle(FRAME - 1)
             else:
                 event["killed"] = False
             log += event_log
             event["frame"] = frame
             frame.complete = frame.cycle(FRAME - 1) < trace.n_cycles
-            if (kill is None or frame.header_cycle < kill) and frame.header_cycle < trace.n_cycles:
+            if (kill is None or frame.header_cycle <= kill) and frame.header_cycle < trace.n_cycles:
                 frames.append(frame)
         log = [item for item in log if item[0] < trace.n_cycles]
         log.sort(key=lambda item: item[0])

@@ -1,0 +1,88 @@
+// =============================================================================
+// tq_vtxassoc_chk.sv : tq_vtxassoc assertions
+// =============================================================================
+`include "tq_defs.vh"
+
+module tq_vtxassoc_chk (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 vtx_freeze,
+    input logic                 vtx_start,
+    input logic [          2:0] vtx_region,
+    input logic [`TQ_TAG_W-1:0] vtx_tag,
+    input logic                 vtx_rel,
+    input logic [          2:0] vtx_rel_region,
+    input logic [`TQ_TAG_W-1:0] vtx_rel_tag,
+    input logic                 va_valid,
+    input logic [`TQ_TAG_W-1:0] va_tag,
+    input logic [`TQ_TAG_W-1:0] va_vtx_tag,
+    input logic                 vtx_frz_valid,
+    input logic                 vtx_stat_late,
+    input logic                 vtx_stat_unmatched,
+    input logic                 vtx_stat_dup,
+    input logic [          1:0] opening,
+    input logic [          1:0] store,
+    input logic [          1:0] freezing,
+    input logic [          1:0] tab_valid_reg
+);
+
+  localparam int HOLD = `TQ_T_VTX_REL - `TQ_T_VTX_IN;
+  localparam int VA_LAT = `TQ_T_PUPPI_IN - `TQ_T_VTX_IN;
+
+  // a one-region buffer needs the release inside the region period
+  initial begin
+    assert (HOLD >= 1 && HOLD < `TQ_REGION_CYC);
+    assert (`TQ_T_VTX_FREEZE > `TQ_T_VTX_LAST + 1);
+  end
+
+  logic [VA_LAT-1:0] start_hist;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) start_hist <= '0;
+    else start_hist <= {start_hist[VA_LAT-2:0], vtx_start};
+  end
+
+  // -------------------------------------------------------------------------
+  // Region path
+  // -------------------------------------------------------------------------
+  a_va_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) va_valid == start_hist[VA_LAT-1]);
+
+  a_release_matches_start :
+  assert property (@(posedge clk) disable iff (!rst_n) vtx_rel |-> $past(
+      vtx_start, HOLD
+  ) && $past(
+      vtx_region, HOLD
+  ) == vtx_rel_region && $past(
+      vtx_tag, HOLD
+  ) == vtx_rel_tag);
+
+  a_release_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) vtx_rel |-> tab_valid_reg[vtx_rel_tag[0]]);
+
+  a_vertex_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) va_valid |-> va_vtx_tag == va_tag);
+
+  // -------------------------------------------------------------------------
+  // Slots and table
+  // -------------------------------------------------------------------------
+  a_frz_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) vtx_frz_valid == $past(vtx_freeze));
+
+  a_no_store_on_freeze :
+  assert property (@(posedge clk) disable iff (!rst_n) (store & freezing) == 2'b00);
+
+  a_one_store :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(store));
+
+  a_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {vtx_stat_late, vtx_stat_unmatched, vtx_stat_dup}
+  ));
+
+  a_open_freeze_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (opening & freezing) == 2'b00);
+
+endmodule
+
+bind tq_vtxassoc tq_vtxassoc_chk u_chk (.*);
