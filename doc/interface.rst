@@ -215,7 +215,9 @@ aresetn alone        The first clock edge that samples aresetn low clears
                      register, so m_pf tvalid is low from the next cycle. The links are ignored and the block is
                      unaligned until the next orbit-start header on the
                      reference port after aresetn rises. Staging
-                     registers, banks, epoch and status keep their values.
+                     registers, banks, epoch, sticky bits and counters keep
+                     their values. The event and orbit registers and the
+                     alignment state restart, as section 6 states.
 presetn alone        The staging registers and COMMIT take their defaults
                      and status is cleared. pready is low while presetn is
                      low. The datapath keeps running on its banks.

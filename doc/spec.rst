@@ -394,7 +394,10 @@ Configuration. Two snapshot banks feed every unit, and each stage reads
 the bank of its own region's epoch. At the start of an event that begins
 an orbit (the aligning event included), when COMMIT is set, the staging
 registers are copied into the bank not in use, the epoch flips and COMMIT
-clears. Without COMMIT the banks and the epoch stay. Both banks and the
+clears. Without COMMIT the banks and the epoch stay. The copy is made on cycle 1
+of the event (``ing_hdr``), so the event's tag already carries the new
+epoch, and the bank holds its new values from cycle 2. No unit reads an
+event's configuration before its cycle 2. Both banks and the
 staging registers take their defaults when aresetn and presetn are low
 together. The minimum orbit length of 4 events keeps a bank unchanged until
 the last stage has finished with it, because L is less than 4 x 48 cycles.

@@ -1,0 +1,194 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_regs.py : register map table and C header writer
+# =============================================================================
+"""Writes sw/tq_pfc_regs.h from the register table below, or prints the
+table as reStructuredText with --rst for the interface specification."""
+import pathlib
+import sys
+
+ID_VALUE = 0x54515046
+LATENCY = 133
+RES_N = 16
+CDF_N = 17
+PORTS = ["TRK0", "TRK1", "TRK2", "HAD0", "HAD1", "EM0", "EM1", "MU"]
+
+# -----------------------------------------------------------------------------
+# Status counters, in counter index order (the ERR bit of a counter has the
+# same index)
+# -----------------------------------------------------------------------------
+COUNTERS = [
+    ("DROP_TRK", "Tracks dropped from full lists"),
+    ("DROP_HAD", "Hadronic clusters dropped from full lists"),
+    ("DROP_EM", "EM clusters dropped from full lists"),
+    ("DROP_MU", "Muons dropped from full lists"),
+    ("OUT_TRUNC", "Core candidates ranked past the output slots"),
+    ("VTX_MISS", "Events without a stored vertex word"),
+    ("VTX_LATE", "Vertex words after their window"),
+    ("VTX_UNMATCHED", "Vertex words matching no open slot"),
+    ("VTX_DUP", "Second vertex words for one event"),
+    ("OOS", "Objects outside the sector"),
+] + [(f"ALIGN_{p}", f"Alignment errors on port {i}") for i, p in enumerate(PORTS)] \
+  + [(f"PROTO_{p}", f"Protocol errors on port {i}") for i, p in enumerate(PORTS)]
+
+COUNT_BASE = 0x200
+
+# -----------------------------------------------------------------------------
+# Registers: name, offset, access, reset, description, fields
+# A field is (name, lsb, width, reset, description).
+# Access: RO read only, RW read/write, ST staging (refused while COMMIT is
+# set), W1C write one to clear.
+# -----------------------------------------------------------------------------
+REGISTERS = [
+    ("ID", 0x000, "RO", ID_VALUE, "Block identification", [
+        ("ID", 0, 32, ID_VALUE, "ASCII TQPF")]),
+    ("LATENCY", 0x004, "RO", LATENCY, "Input header to output header, cycles", [
+        ("L", 0, 32, LATENCY, "Latency L")]),
+    ("CTRL", 0x008, "RW", 0, "Commit and commands", [
+        ("COMMIT", 0, 1, 0, "Staging copy pending, cleared by the snapshot"),
+        ("RESYNC", 1, 1, 0, "Write 1 to clear the datapath and re-align, reads 0"),
+        ("CLEAR", 2, 1, 0, "Write 1 to clear every counter and ERR bit, reads 0")]),
+    ("REF_PORT", 0x00C, "RW", 0, "Alignment reference port", [
+        ("PORT", 0, 3, 0, "Port index used at the next alignment")]),
+    ("STATE", 0x010, "RO", 0, "Frame state", [
+        ("EPOCH", 0, 1, 0, "Epoch of the newest event"),
+        ("ALIGNED", 1, 1, 0, "Block aligned")]),
+    ("EVENT", 0x014, "RO", 0, "Newest event number", [
+        ("EVENT", 0, 32, 0, "Event number, 0 at the aligning event")]),
+    ("ORBIT", 0x018, "RO", 0, "Orbit number of the newest event", [
+        ("ORBIT", 0, 32, 0, "Orbit starts since the aligning event")]),
+    ("ERR", 0x01C, "W1C", 0, "Sticky status bits", [
+        (name, index, 1, 0, f"Counter {name} has counted") for index, (name, _) in enumerate(COUNTERS)]),
+    ("PHI_CTR", 0x100, "ST", 0, "Sector phi centre P", [
+        ("PHI_CTR", 0, 11, 0, "Signed, pi/720")]),
+    ("CONE_LINK", 0x104, "ST", 0x00080C18, "Link cone radii", [
+        ("R_HAD", 0, 7, 24, "Hadronic cone"),
+        ("R_EM", 8, 7, 12, "EM cone"),
+        ("R_MU", 16, 7, 8, "Muon cone")]),
+    ("CONE_PUPPI", 0x108, "ST", 0x00004002, "PUPPI cone radii", [
+        ("R_PMIN", 0, 7, 2, "Inner radius, at least 1"),
+        ("R_PMAX", 8, 7, 64, "Outer radius")]),
+    ("Z0_WIN", 0x10C, "ST", 20, "Vertex window", [
+        ("Z0_WIN", 0, 10, 20, "Track z0 units")]),
+    ("Z0_DEF", 0x110, "ST", 0, "Default vertex z0", [
+        ("Z0_DEF", 0, 10, 0, "Signed, track z0 units")]),
+    ("EM_THR", 0x114, "ST", 8, "Photon threshold", [
+        ("EM_THR", 0, 14, 8, "0.25 GeV")]),
+    ("ETA_FWD", 0x118, "ST", 500, "Forward boundary on the eta magnitude", [
+        ("ETA_FWD", 0, 11, 500, "pi/720")]),
+    ("C_MED", 0x11C, "ST", 0xFC0, "Central PUPPI median", [
+        ("MED", 0, 12, 0xFC0, "Signed, 6 fractional bits")]),
+    ("C_IRMS", 0x120, "ST", 32, "Central PUPPI inverse RMS", [
+        ("IRMS", 0, 8, 32, "6 fractional bits")]),
+    ("C_PTCUT", 0x124, "ST", 4, "Central PUPPI pT cut", [
+        ("PTCUT", 0, 14, 4, "0.25 GeV")]),
+    ("F_MED", 0x128, "ST", 0, "Forward PUPPI median", [
+        ("MED", 0, 12, 0, "Signed, 6 fractional bits")]),
+    ("F_IRMS", 0x12C, "ST", 32, "Forward PUPPI inverse RMS", [
+        ("IRMS", 0, 8, 32, "6 fractional bits")]),
+    ("F_PTCUT", 0x130, "ST", 8, "Forward PUPPI pT cut", [
+        ("PTCUT", 0, 14, 8, "0.25 GeV")]),
+    ("ORBIT_LEN", 0x134, "ST", 594, "Orbit length in events", [
+        ("ORBIT_LEN", 0, 10, 594, "At least 4")]),
+]
+
+# register arrays: name, base, count, access, width, description
+ARRAYS = [
+    ("RES", 0x140, RES_N, "ST", 12, "Resolution LUT entry i, reset 8 + 10 i"),
+    ("CDF", 0x180, CDF_N, "ST", 8, "Chi-square CDF entry i, reset from the CDF table"),
+    ("COUNT", COUNT_BASE, len(COUNTERS), "W1C", 32, "Status counter i, write 1 to bit 0 to clear"),
+]
+
+
+# =============================================================================
+# C header
+# =============================================================================
+def c_header():
+    out = ["/* " + "=" * 75 + " */",
+           "/* tq_pfc_regs.h : tarqeq-pfc register map" + " " * 35 + "*/",
+           "/* " + "=" * 75 + " */",
+           "/* Generated by scripts/gen_regs.py, do not edit. */",
+           "#ifndef TQ_PFC_REGS_H",
+           "#define TQ_PFC_REGS_H",
+           ""]
+
+    def define(name, value):
+        out.append(f"#define {name:<40} {value}")
+
+    out.append("/* registers */")
+    for name, offset, _, reset, _, _ in REGISTERS:
+        define(f"TQ_PFC_{name}", f"0x{offset:03X}u")
+    for name, base, count, _, _, _ in ARRAYS:
+        define(f"TQ_PFC_{name}(i)", f"(0x{base:03X}u + 4u * (unsigned)(i))")
+        define(f"TQ_PFC_{name}_N", f"{count}u")
+    out.append("")
+
+    out.append("/* fields */")
+    for name, _, _, _, _, fields in REGISTERS:
+        if len(fields) == 1 and fields[0][1] == 0 and fields[0][2] == 32:
+            continue
+        for field, lsb, width, _, _ in fields:
+            mask = ((1 << width) - 1) << lsb
+            define(f"TQ_PFC_{name}_{field}_SHIFT", f"{lsb}u")
+            define(f"TQ_PFC_{name}_{field}_MASK", f"0x{mask:08X}u")
+    out.append("")
+
+    out.append("/* reset values */")
+    for name, _, _, reset, _, _ in REGISTERS:
+        define(f"TQ_PFC_{name}_RESET", f"0x{reset:08X}u")
+    out.append("")
+
+    out.append("/* status counter index */")
+    for index, (name, _) in enumerate(COUNTERS):
+        define(f"TQ_PFC_CNT_{name}", f"{index}u")
+    out += ["", "#endif"]
+    return "\n".join(out) + "\n"
+
+
+# =============================================================================
+# reStructuredText tables
+# =============================================================================
+def rst_table(headers, rows):
+    widths = [max(len(h), *(len(r[i]) for r in rows)) for i, h in enumerate(headers)]
+    rule = "  ".join("=" * w for w in widths)
+    lines = [rule, "  ".join(h.ljust(w) for h, w in zip(headers, widths)).rstrip(), rule]
+    for row in rows:
+        lines.append("  ".join(c.ljust(w) for c, w in zip(row, widths)).rstrip())
+    lines.append(rule)
+    return "\n".join(lines)
+
+
+def rst():
+    rows = [[f"0x{offset:03X}", name, access, f"0x{reset:08X}", desc]
+            for name, offset, access, reset, desc, _ in REGISTERS]
+    for name, base, count, access, _, desc in ARRAYS:
+        last = base + 4 * (count - 1)
+        rows.append([f"0x{base:03X}-0x{last:03X}", f"{name}[i]", access, "", desc])
+    text = [rst_table(["Offset", "Register", "Access", "Reset", "Description"], rows), ""]
+    rows = []
+    for name, _, _, _, _, fields in REGISTERS:
+        if name == "ERR":
+            rows.append([name, f"{len(COUNTERS) - 1}:0", "ERR[i]", "Counter i has counted"])
+            continue
+        for field, lsb, width, _, desc in fields:
+            bits = f"{lsb + width - 1}:{lsb}" if width > 1 else f"{lsb}"
+            rows.append([name, bits, field, desc])
+    text += [rst_table(["Register", "Bits", "Field", "Meaning"], rows), ""]
+    rows = [[str(i), f"0x{COUNT_BASE + 4 * i:03X}", name, desc]
+            for i, (name, desc) in enumerate(COUNTERS)]
+    text += [rst_table(["Index", "Offset", "Counter", "Counts"], rows)]
+    return "\n".join(text) + "\n"
+
+
+def main():
+    args = sys.argv[1:]
+    if args and args[0] == "--rst":
+        sys.stdout.write(rst())
+        return
+    out = pathlib.Path(args[0] if args else "sw/tq_pfc_regs.h")
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text(c_header())
+
+
+if __name__ == "__main__":
+    main()
