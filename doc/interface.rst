@@ -293,10 +293,10 @@ Offset       Register    Access  Reset       Description
 0x110        Z0_DEF      ST      0x00000000  Default vertex z0
 0x114        EM_THR      ST      0x00000008  Photon threshold
 0x118        ETA_FWD     ST      0x000001F4  Forward boundary on the eta magnitude
-0x11C        C_MED       ST      0x00000FC0  Central PUPPI median
+0x11C        C_MED       ST      0x00000040  Central PUPPI median
 0x120        C_IRMS      ST      0x00000020  Central PUPPI inverse RMS
 0x124        C_PTCUT     ST      0x00000004  Central PUPPI pT cut
-0x128        F_MED       ST      0x00000000  Forward PUPPI median
+0x128        F_MED       ST      0x00000040  Forward PUPPI median
 0x12C        F_IRMS      ST      0x00000020  Forward PUPPI inverse RMS
 0x130        F_PTCUT     ST      0x00000008  Forward PUPPI pT cut
 0x134        ORBIT_LEN   ST      0x00000252  Orbit length in events

@@ -76,14 +76,14 @@ REGISTERS = [
         ("EM_THR", 0, 14, 8, "0.25 GeV")]),
     ("ETA_FWD", 0x118, "ST", 500, "Forward boundary on the eta magnitude", [
         ("ETA_FWD", 0, 11, 500, "pi/720")]),
-    ("C_MED", 0x11C, "ST", 0xFC0, "Central PUPPI median", [
-        ("MED", 0, 12, 0xFC0, "Signed, 6 fractional bits")]),
+    ("C_MED", 0x11C, "ST", 0x040, "Central PUPPI median", [
+        ("MED", 0, 12, 0x040, "Signed, 6 fractional bits")]),
     ("C_IRMS", 0x120, "ST", 32, "Central PUPPI inverse RMS", [
         ("IRMS", 0, 8, 32, "6 fractional bits")]),
     ("C_PTCUT", 0x124, "ST", 4, "Central PUPPI pT cut", [
         ("PTCUT", 0, 14, 4, "0.25 GeV")]),
-    ("F_MED", 0x128, "ST", 0, "Forward PUPPI median", [
-        ("MED", 0, 12, 0, "Signed, 6 fractional bits")]),
+    ("F_MED", 0x128, "ST", 0x040, "Forward PUPPI median", [
+        ("MED", 0, 12, 0x040, "Signed, 6 fractional bits")]),
     ("F_IRMS", 0x12C, "ST", 32, "Forward PUPPI inverse RMS", [
         ("IRMS", 0, 8, 32, "6 fractional bits")]),
     ("F_PTCUT", 0x130, "ST", 8, "Forward PUPPI pT cut", [

@@ -151,10 +151,10 @@
 #define TQ_PFC_Z0_DEF_RESET                      0x00000000u
 #define TQ_PFC_EM_THR_RESET                      0x00000008u
 #define TQ_PFC_ETA_FWD_RESET                     0x000001F4u
-#define TQ_PFC_C_MED_RESET                       0x00000FC0u
+#define TQ_PFC_C_MED_RESET                       0x00000040u
 #define TQ_PFC_C_IRMS_RESET                      0x00000020u
 #define TQ_PFC_C_PTCUT_RESET                     0x00000004u
-#define TQ_PFC_F_MED_RESET                       0x00000000u
+#define TQ_PFC_F_MED_RESET                       0x00000040u
 #define TQ_PFC_F_IRMS_RESET                      0x00000020u
 #define TQ_PFC_F_PTCUT_RESET                     0x00000008u
 #define TQ_PFC_ORBIT_LEN_RESET                   0x00000252u
