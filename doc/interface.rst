@@ -423,6 +423,22 @@ event, OUT_TRUNC adds the per-region truncation counts and OOS adds the
 number of out-of-sector objects of each cycle. The other counters add one
 per occurrence.
 
+Each increment reaches its counter a fixed number of cycles after its
+cause, as the table below gives. An increment that reaches a counter on a
+cycle with presetn low is lost, and so is one still in the datapath when
+aresetn or a resync clears it.
+
+=========================  ==================================================
+Counter                    Cycle of the increment
+=========================  ==================================================
+ALIGN, PROTO               Port cycle of the beat (or of cycle 0 or 47) + 2
+OOS                        Port cycle of the object + 3
+VTX_LATE, _UNMATCHED, DUP  Port cycle of the vertex word + 2
+DROP_*                     Cycle 51 of the event
+VTX_MISS                   Cycle 75 of the event
+OUT_TRUNC                  Cycle 126 + 8r of the event, for region r
+=========================  ==================================================
+
 EVENT and ORBIT show the newest event from its ing_hdr cycle on. ORBIT
 counts the orbit starts after the aligning event, which is orbit 0.
 

@@ -113,6 +113,17 @@ module tq_vtxassoc (
     end
   endgenerate
 
+  // link ignored until the first open after reset
+  reg active_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_reg <= 1'b0;
+    end else if (vtx_open) begin
+      active_reg <= 1'b1;
+    end
+  end
+
   // slot 0 wins if both match, which two live BX values never allow
   wire take_first;
   wire matched_has;
@@ -128,7 +139,7 @@ module tq_vtxassoc (
   assign store[1]     = ~take_first & hit_open[1] & ~has[1];
   assign is_dup       = accept_any & matched_has;
   assign is_late      = ~accept_any & (|hit);
-  assign is_unmatched = word_valid_reg & ~(|hit);
+  assign is_unmatched = word_valid_reg & (active_reg | vtx_open) & ~(|hit);
 
   generate
     for (i = 0; i < NSLOT; i = i + 1) begin : g_slot

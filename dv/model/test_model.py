@@ -321,7 +321,7 @@ def test_framing_faults():
                       faults={1: "no_header", 2: "extra_after_tlast", 3: "no_tlast",
                               4: "bad_bx", 5: "bad_orbit", 6: "header_mid"})
     result, record, _ = run_one(event)
-    first = [p for (c, name, p, _) in result.increments if name == "proto_err" and c < 58]
+    first = [p for (c, name, p, _) in result.increments if name == "proto_err" and c < 60]
     aligns = [p for (c, name, p, _) in result.increments if name == "align_err"]
     assert sorted(first) == [1, 2, 3, 6]
     assert sorted(aligns) == [4, 5]

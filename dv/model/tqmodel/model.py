@@ -20,6 +20,12 @@ T_VTX_FREEZE = 74
 T_OUT_IN = 117
 VTX_SLOT_LIFE = 2 * FRAME
 
+# cycles from a cause to the counter increment, from the interface specification
+LAG_FRAMING = 2
+LAG_SECTOR = 3
+LAG_VTX = 2
+LAG_TRUNC = 9
+
 SCALARS = ("drop_trk", "drop_had", "drop_em", "drop_mu", "out_trunc", "vtx_missing",
            "vtx_late", "vtx_unmatched", "vtx_dup", "out_of_sector")
 PER_PORT = ("align_err", "proto_err")
@@ -94,12 +100,12 @@ class Model:
     "res.i" / "cdf.i" for one table entry. A write on cycle c is visible
     from cycle c + 1, so it joins a snapshot taken on a later header cycle.
 
-    Status increments are dated as follows, because the specification gives
-    no counter timing: framing errors and out-of-sector objects on their
-    port cycle, vertex word errors on their port cycle, drops on cycle 51,
-    missing vertices on cycle 74 and output truncation on cycle 117 + 8r.
-    An aresetn window removes every increment of the events in flight from
-    its first cycle on. Result.status_at(cycle) sums them.
+    Status increments are dated by the cycle on which the counters take
+    them, as the interface specification lists: framing errors two cycles
+    after their port cycle, out-of-sector objects three, vertex word errors
+    two, drops on cycle 51, missing vertices on cycle 75 and output
+    truncation on cycle 126 + 8r. An increment dated after the first
+    aresetn cycle of its event is lost. Result.status_at(cycle) sums them.
     """
 
     def __init__(self, cfg=None, mode="bit", writes=None):
@@ -181,6 +187,12 @@ class Model:
     # -------------------------------------------------------------------------
     # Vertex link
     # -------------------------------------------------------------------------
+    @staticmethod
+    def _count(log, segment, when, name):
+        # an increment still in the pipeline when aresetn clears it is lost
+        if segment["kill"] is None or when <= segment["kill"]:
+            log.append((when, name, None, 1))
+
     def _vertex(self, trace, segments, areset, log):
         for t in sorted(trace.vtx):
             if t in areset:
@@ -193,13 +205,13 @@ class Model:
             slots = [e for e in segment["events"] if e["head"] <= t < e["head"] + VTX_SLOT_LIFE]
             match = [e for e in slots if e["bx"] == word["bx"]]
             if not match:
-                log.append((t, "vtx_unmatched", None, 1))
+                self._count(log, segment, t + LAG_VTX, "vtx_unmatched")
                 continue
             event = match[0]
             if t - event["head"] > T_VTX_LAST:
-                log.append((t, "vtx_late", None, 1))
+                self._count(log, segment, t + LAG_VTX, "vtx_late")
             elif "vtx_z0" in event:
-                log.append((t, "vtx_dup", None, 1))
+                self._count(log, segment, t + LAG_VTX, "vtx_dup")
             else:
                 event["vtx_z0"] = word["z0"]
                 event["vtx_cycle"] = t
@@ -220,12 +232,12 @@ class Model:
                 dropped = False
                 header = words.decode_header(beat[0])
                 if header["bx"] != event["bx"] or header["orbit"] != event["orbit"]:
-                    log.append((head, "align_err", port, 1))
+                    log.append((head + LAG_FRAMING, "align_err", port, 1))
             else:
                 is_open = False
                 dropped = True
                 errors[port] += 1
-                log.append((head, "proto_err", port, 1))
+                log.append((head + LAG_FRAMING, "proto_err", port, 1))
             for c in range(1, FRAME):
                 beat = beats.get(head + c)
                 error = False
@@ -247,7 +259,7 @@ class Model:
                     error = True
                 if error:
                     errors[port] += 1
-                    log.append((head + c, "proto_err", port, 1))
+                    log.append((head + c + LAG_FRAMING, "proto_err", port, 1))
         return accepted, errors
 
     # -------------------------------------------------------------------------
@@ -267,7 +279,7 @@ class Model:
             kind = PORT_TYPE[port]
             regions = geom.route(item["eta"], item["phi"], cfg.phi_ctr)
             if not regions:
-                log.append((head + c, "out_of_sector", None, 1))
+                log.append((head + c + LAG_SECTOR, "out_of_sector", None, 1))
                 continue
             for region, leta, lphi, core in regions:
                 record = {"pt": item["pt"], "eta": leta, "phi": lphi, "core": 1 if core else 0,
@@ -304,7 +316,7 @@ class Model:
             z0, missing = event["vtx_z0"], 0
         else:
             z0, missing = cfg.z0_def, 1
-            log.append((head + T_VTX_FREEZE, "vtx_missing", None, 1))
+            log.append((head + T_VTX_FREEZE + 1, "vtx_missing", None, 1))
         event["z0"] = z0
         event["vtx_miss"] = missing
 
@@ -325,7 +337,7 @@ class Model:
             info["ranked"] = ranked
             info["out_trunc"] = truncated
             if truncated:
-                log.append((head + T_OUT_IN + 8 * region, "out_trunc", None, truncated))
+                log.append((head + T_OUT_IN + 8 * region + LAG_TRUNC, "out_trunc", None, truncated))
         event["regions"] = regions
         return self._frame(event, regions, cfg)
 
@@ -372,7 +384,7 @@ class Model:
             frame = self._event(trace, event, event_log)
             kill = event["kill"]
             if kill is not None:
-                event_log = [item for item in event_log if item[0] < kill]
+                event_log = [item for item in event_log if item[0] <= kill]
                 # the output registers clear on the edge that samples aresetn
                 # low, so the beat of the reset's first cycle still leaves
                 cut = kill + 1
