@@ -66,6 +66,9 @@ class Event:
 
 def classify(events, cycle, bx):
     """Outcome of a vertex word presented at the port on this cycle."""
+    # the link is ignored until the first slot opens after reset
+    if all(ev.cycle0 > cycle for ev in events):
+        return "ignored", None
     for ev in events:
         age = cycle - ev.cycle0
         # the slot lives until the event two later reopens it
@@ -173,7 +176,7 @@ class Bench:
                 outcome, ev = classify(self.events, cycle, bx)
                 if outcome == "store":
                     ev.z0 = z0
-                else:
+                elif outcome != "ignored":
                     counts[outcome] += 1
                     stat_expect[cycle + STAT_DELAY] = outcome
                 dut.s_vtx_tvalid.value = 1
@@ -361,8 +364,10 @@ async def reset_mid_event(dut):
         ev.cycle0 += hit + 4
         ev.bx = (ev.bx + 1000) % 4096
     after.add_word(hit + 6, before[1].bx, 1)
+    after.add_word(after.events[0].cycle0 + 2, before[1].bx, 2)
     after.add_word(after.events[1].cycle0 + 0, after.events[1].bx, -20)
     counts = await after.run(resets=range(hit, hit + 3), first=hit)
+    assert after.events[0].cycle0 > hit + 6
     assert counts["unmatched"] == 1, counts
     assert after.events[0].frozen[1] == 1
 
