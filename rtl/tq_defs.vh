@@ -8,12 +8,25 @@
 // Capacities
 // -----------------------------------------------------------------------------
 `define TQ_NREG            6
+`ifndef TQ_NTRK
 `define TQ_NTRK            22
+`endif
+`ifndef TQ_NHAD
 `define TQ_NHAD            15
+`endif
+`ifndef TQ_NEM
 `define TQ_NEM             12
+`endif
+`ifndef TQ_NMU
 `define TQ_NMU             2
+`endif
+// charged and neutral slots follow the track and cluster capacities
+`ifndef TQ_NCH
 `define TQ_NCH             22
+`endif
+`ifndef TQ_NNE
 `define TQ_NNE             27
+`endif
 `define TQ_NOUT            18
 `define TQ_NPORT           8
 `define TQ_NTRK_LINK       3

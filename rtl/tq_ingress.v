@@ -106,7 +106,7 @@ module tq_ingress (
   reg  [     POS_W-1:0] pos_reg;
   reg                   frame_active_reg;
   reg  [ `TQ_TAG_W-1:0] frame_tag_reg;
-  reg  [`TQ_GPHI_W-1:0] phi_ctr_reg;
+  wire [`TQ_GPHI_W-1:0] phi_ctr;
   wire                  frame_start;
   wire                  frame_body;
   wire                  frame_last;
@@ -131,15 +131,17 @@ module tq_ingress (
     end
   end
 
-  // Port cycle 0 carries only headers, so the new centre is needed from the
-  // next cycle on and can be registered here.
   always @(posedge clk) begin
     if (frame_start) begin
       frame_tag_reg <= ing_tag;
-      phi_ctr_reg   <= ing_tag[`TQ_TAG_EPOCH] ? cfg_bank1[`TQ_CFG_PHI_CTR] :
-          cfg_bank0[`TQ_CFG_PHI_CTR];
     end
   end
+
+  // The snapshot bank of a new epoch is written on the ing_hdr cycle, so the
+  // centre is selected from the bank from the next cycle on, when the first
+  // object of the frame is decoded.
+  assign phi_ctr = frame_tag_reg[`TQ_TAG_EPOCH] ? cfg_bank1[`TQ_CFG_PHI_CTR] :
+      cfg_bank0[`TQ_CFG_PHI_CTR];
 
   // ===========================================================================
   // Links
@@ -218,7 +220,7 @@ module tq_ingress (
           .frame_last    (frame_last),
           .bx_exp        (ing_bx_exp),
           .orbit_exp     (ing_orbit_exp),
-          .phi_ctr       (phi_ctr_reg),
+          .phi_ctr       (phi_ctr),
           .hdr_valid     (hdr_valid[p]),
           .hdr_orbit     (hdr_orbit[p]),
           .hdr_bx        (hdr_bx[p*`TQ_BX_W+:`TQ_BX_W]),
@@ -493,7 +495,7 @@ module tq_ingress (
   // ===========================================================================
   // Count functions
   // ===========================================================================
-  function [`TQ_NREG*ROUTED_W-1:0] routed_next;
+  function automatic [`TQ_NREG*ROUTED_W-1:0] routed_next;
     input [`TQ_NREG*ROUTED_W-1:0] count;
     input restart;
     input [`TQ_NREG*`TQ_NTRK_LINK-1:0] valid;
@@ -501,6 +503,7 @@ module tq_ingress (
     integer lane;
     reg [ROUTED_W-1:0] sum;
     begin
+      routed_next = {`TQ_NREG * ROUTED_W{1'b0}};
       for (region = 0; region < `TQ_NREG; region = region + 1) begin
         sum = restart ? {ROUTED_W{1'b0}} : count[region*ROUTED_W+:ROUTED_W];
         for (lane = 0; lane < `TQ_NTRK_LINK; lane = lane + 1) begin
@@ -511,7 +514,7 @@ module tq_ingress (
     end
   endfunction
 
-  function [DROP_W-1:0] drops;
+  function automatic [DROP_W-1:0] drops;
     input [`TQ_NREG*ROUTED_W-1:0] count;
     input [ROUTED_W-1:0] capacity;
     integer region;

@@ -23,7 +23,7 @@ module tq_link_muon (
 
   // Entry is {hit, index, dr2}; the lower half of a pair holds the lower
   // track indices, so it wins a tie.
-  function [ENT_W-1:0] pick;
+  function automatic [ENT_W-1:0] pick;
     input [ENT_W-1:0] lo;
     input [ENT_W-1:0] hi;
     begin

@@ -20,7 +20,7 @@ module tq_link_pair (
   localparam SQ_W = 2 * MAG_W;
 
   // |a - b| clamped to 127, from one subtractor
-  function [MAG_W-1:0] clamp_mag;
+  function automatic [MAG_W-1:0] clamp_mag;
     input [DIFF_W-1:0] diff;
     reg negative;
     reg high_ones;
@@ -45,7 +45,7 @@ module tq_link_pair (
 
   // Written out as a squarer so that synthesis does not build a full
   // 7x7 multiplier: the cross terms appear once, shifted left by one.
-  function [SQ_W-1:0] square;
+  function automatic [SQ_W-1:0] square;
     input [MAG_W-1:0] x;
     integer i;
     integer j;

@@ -273,12 +273,12 @@ module tq_outsort (
   // ===========================================================================
   // Global coordinates
   // ===========================================================================
-  wire [    META_W-1:0] rd_meta;
-  wire [  REGION_W-1:0] rd_region;
-  wire                  rd_epoch;
-  wire [`TQ_GPHI_W-1:0] sector_phi;
-  reg  [`TQ_GETA_W-1:0] eta_ctr;
-  reg  [`TQ_GETA_W-1:0] phi_ctr;
+  wire       [    META_W-1:0] rd_meta;
+  wire       [  REGION_W-1:0] rd_region;
+  wire                        rd_epoch;
+  wire       [`TQ_GPHI_W-1:0] sector_phi;
+  reg signed [`TQ_GETA_W-1:0] eta_ctr;
+  reg signed [`TQ_GETA_W-1:0] phi_ctr;
 
   assign rd_meta    = group_meta_reg[seq_pos_reg*META_W+:META_W];
   assign rd_region  = rd_meta[REGION_W-1:0];

@@ -35,8 +35,8 @@ module tq_puppi_fin (
   localparam PT_W = `TQ_PT_W;
   localparam LOC_W = `TQ_LOC_W;
   localparam GETA_W = `TQ_GETA_W;
-  localparam [GETA_W-1:0] ETA_CTR0 = `TQ_ETA_CTR0;
-  localparam [GETA_W-1:0] ETA_CTR1 = `TQ_ETA_CTR1;
+  localparam signed [GETA_W-1:0] ETA_CTR0 = `TQ_ETA_CTR0;
+  localparam signed [GETA_W-1:0] ETA_CTR1 = `TQ_ETA_CTR1;
   localparam [DIFF_W-1:0] ALPHA_BIAS = `TQ_ACC_FRAC << `TQ_ALPHA_FRAC;
   localparam [SEG_W:0] CDF_LAST = `TQ_CDF_N - 1;
   localparam SLOPE_W = CDF_EW + 1;

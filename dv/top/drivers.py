@@ -82,10 +82,50 @@ async def initial_reset(dut, driver):
 
 
 def apb_master(dut):
-    # pslverr is left off the bus until the register map is fixed, so the
-    # master does not judge the response of an address it cannot know.
+    # pslverr is left off the master's bus because the environment predicts
+    # and checks it per access, and the master would stop on a refused write.
     bus = ApbBus.from_prefix(dut, None, optional_signals=["penable", "pstrb", "pprot"])
     return ApbMaster(bus, dut.clk, timeout_max=64)
+
+
+class ApbMonitor:
+    """Records every APB access as seen at the pins, and the bus rules of each cycle."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.accesses = []
+        self.errors = []
+        self.open = None
+
+    def sample(self, cycle):
+        dut = self.dut
+        psel = int(dut.psel.value)
+        penable = int(dut.penable.value)
+        pready = int(dut.pready.value)
+        pslverr = int(dut.pslverr.value)
+        prdata = dut.prdata.value.to_unsigned()
+        presetn = int(dut.presetn.value)
+
+        if psel and not penable:
+            self.open = {"setup": cycle, "write": bool(int(dut.pwrite.value)),
+                         "offset": dut.paddr.value.to_unsigned(), "done": None,
+                         "pslverr": None, "prdata": None}
+            self.accesses.append(self.open)
+        completing = psel and penable and pready and self.open is not None
+        if completing:
+            self.open["done"] = cycle
+            self.open["pslverr"] = pslverr
+            self.open["prdata"] = prdata
+            self.open = None
+
+        # pin rules
+        if not presetn and pready:
+            self.errors.append(f"cycle {cycle}: pready high with presetn low")
+        if pslverr and not pready:
+            self.errors.append(f"cycle {cycle}: pslverr high without pready")
+        read_done = completing and not self.accesses[-1]["write"]
+        if prdata and not read_done:
+            self.errors.append(f"cycle {cycle}: prdata 0x{prdata:08x} outside a read completion")
 
 
 async def apb_idle_access(dut, apb, log):

@@ -97,8 +97,10 @@ class Model:
     cfg is the content of both configuration banks and of the staging
     registers before the first cycle. Register writes are a list of
     (cycle, {field: value}, commit); a field is a Config attribute name, or
-    "res.i" / "cdf.i" for one table entry. A write on cycle c is visible
-    from cycle c + 1, so it joins a snapshot taken on a later header cycle.
+    "res.i" / "cdf.i" for one table entry. commit True sets COMMIT, and a
+    field "commit" writes it with its own value, so 0 cancels a pending
+    update. A write on cycle c is visible from cycle c + 1, so it joins a
+    snapshot taken on a later header cycle.
 
     Status increments are dated by the cycle on which the counters take
     them, as the interface specification lists: framing errors two cycles
@@ -138,6 +140,9 @@ class Model:
         for t in range(trace.n_cycles):
             while wi < len(writes) and writes[wi][0] < t:
                 _, fields, do_commit = writes[wi]
+                fields = dict(fields)
+                if "commit" in fields:
+                    commit = bool(fields.pop("commit"))
                 apply_write(staging, fields)
                 if "ref_port" in fields:
                     ref_port = staging.ref_port
@@ -151,6 +156,7 @@ class Model:
                 clears.append(t)
                 if t in areset:
                     banks = [Config(), Config()]
+                    epoch = 0
             if t in areset:
                 aligned = False
                 continue

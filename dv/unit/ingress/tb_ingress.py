@@ -139,7 +139,6 @@ class Model:
             self.tag = tag
             self.bx = bx
             self.orbit = orbit
-            self.phi_ctr = sign(banks[tag >> 8], PHI_CTR_W)
             self.event = {"tag": tag, "err": False,
                           "routed": {n: [0] * NREG for n, _, _, _, _ in TYPES}}
             self.sof[t + LANE_DELAY] = tag
@@ -182,7 +181,9 @@ class Model:
             if accept:
                 self.accepted += 1
                 name, link = PORT_TYPE[p]
-                regions = route(data, self.phi_ctr, name == "trk")
+                # the bank of the frame's epoch, as seen when the object is decoded
+                phi_ctr = sign(banks[self.tag >> 8], PHI_CTR_W)
+                regions = route(data, phi_ctr, name == "trk")
                 self.regions_hit[len(regions)] = self.regions_hit.get(len(regions), 0) + 1
                 if not regions:
                     self.oos += 1
@@ -433,16 +434,27 @@ async def test_decode_edges(dut):
 
 @cocotb.test()
 async def test_phi_wrap_bank1(dut):
-    """Sector centre near +pi in bank 1 chosen by the epoch, banks changing mid-frame."""
+    """Sector centre near +pi in bank 1 chosen by the epoch, the other bank changing."""
     rng = random.Random(22)
     await setup(dut)
     stim = Stim(rng, 6 * FRAME + 60, phi_ctr=(-50, 700))
     evs = events_at(stim, 5, 3, epoch=1)
     evs += events_at(stim, 5 + 3 * FRAME, 3, epoch=0)
-    # the centre used must be the one latched with each event's header
-    for t0, _, _, _ in evs:
-        stim.set_banks(t0 + 20, (rng.randint(-720, 719), rng.randint(-720, 719)))
-        stim.set_banks(t0 + FRAME, (-50, 700))
+    # The bank of an event's epoch holds stale values on its ing_hdr cycle
+    # and is stable from the next cycle on, while the other bank may change
+    # at any time.
+    centre = (-50, 700)
+    for t0, tag, _, _ in evs:
+        own = tag >> 8
+        for t in range(t0 + 1, min(t0 + FRAME + 1, stim.cycles)):
+            pair = list(stim.bank_pair(centre))
+            stale = t == t0 + 1
+            if stale or t >= t0 + 20:
+                values = [rng.randint(-720, 719), rng.randint(-720, 719)]
+                if not stale:
+                    values[own] = centre[own]
+                pair = list(stim.bank_pair(values))
+            stim.banks[t] = tuple(pair)
     fill_events(stim, evs[:3], 0.6, 700, edges=True)
     fill_events(stim, evs[3:], 0.6, -50, edges=True)
     model = model_run(stim)

@@ -1,0 +1,350 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw one-line RTL faults and run them against the benches
+# =============================================================================
+import argparse
+import csv
+import hashlib
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[1]
+RTL = ROOT / "rtl"
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+WORK = ROOT / "build" / "mutants"
+UNITS = ("ctrl", "ingress", "regbuf", "link", "vtxassoc", "puppi", "outsort")
+COLUMNS = ("id", "unit", "file", "line", "class", "old", "new", "bench", "testcase")
+SEED = "tarqeq-pfc mutants"
+COUNT = 30
+TIMEOUT = 3600
+
+sys.path.insert(0, str(ROOT / "dv" / "common"))
+from tqrun import read_filelist  # noqa: E402
+
+CONTROL = re.compile(r"(valid|strobe|start|state|count|cnt|rst|reset|tag|sof|"
+                     r"last|hdr|run|freeze|rel)(?![A-Za-z])", re.I)
+SKIP = re.compile(r"^\s*(`|module\b|endmodule|input\b|output\b|inout\b|for\s*\(|genvar\b|"
+                  r"integer\b|localparam\b|parameter\b|function\b|task\b|case[xz]?\b|"
+                  r"default\b|end\w*\b\s*$|begin\b\s*$)|\$|assert")
+ASSIGN = re.compile(r"^\s*(?:assign\s+|wire\s+(?:signed\s+)?(?:\[[^\]]*\]\s*)?)?"
+                    r"[\w.\[\]:'{}, +\-*`]+?\s*(<=|=)(?!=)")
+CONDITION = re.compile(r"^\s*(?:end\s+)?(?:else\s+)?if\s*\(")
+
+
+# -----------------------------------------------------------------------------
+# Fault operators
+# -----------------------------------------------------------------------------
+def depth_map(text):
+    depth, level = [], 0
+    for char in text:
+        if char == "[":
+            level += 1
+        depth.append(level)
+        if char == "]":
+            level -= 1
+    return depth
+
+
+def regions(code):
+    """Spans of a line that hold expressions: an if condition and an assigned value."""
+    spans = []
+    condition = None
+    match = CONDITION.match(code)
+    if match:
+        start = match.end()
+        level = 1
+        for index in range(start, len(code)):
+            level += {"(": 1, ")": -1}.get(code[index], 0)
+            if level == 0:
+                condition = (start, index)
+                spans.append(condition)
+                break
+        if condition is None:
+            return [], None
+        rest = code[condition[1] + 1:]
+        match = ASSIGN.match(rest)
+        if match:
+            spans.append((condition[1] + 1 + match.end(), len(code.rstrip().rstrip(";"))))
+        return spans, condition
+    match = ASSIGN.match(code)
+    if match:
+        spans.append((match.end(), len(code.rstrip().rstrip(";"))))
+    return spans, None
+
+
+def options(code):
+    """Every (operator, new code) that one fault operator gives for this line."""
+    found = []
+    spans, condition = regions(code)
+
+    if condition:
+        start, end = condition
+        found.append(("invert", code[:start] + "!(" + code[start:end] + ")" + code[end:]))
+    for start, end in spans:
+        text = code[start:end]
+        if text.count("?") == 1 and condition != (start, end):
+            mark = start + text.index("?")
+            lead, level = mark, 0
+            while lead > start and not (code[lead - 1] == "(" and level == 0):
+                level += {")": 1, "(": -1}.get(code[lead - 1], 0)
+                lead -= 1
+            head = code[lead:mark].strip()
+            lead += len(code[lead:mark]) - len(code[lead:mark].lstrip())
+            found.append(("invert", code[:lead] + "!(" + head + ") " + code[mark:]))
+
+        depth = depth_map(text)
+        for match in re.finditer(r"(?<![<>=!])(<=|>=|<|>)(?![<>=])", text):
+            if depth[match.start()]:
+                continue
+            swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[match.group(1)]
+            at = start + match.start()
+            found.append(("relation", code[:at] + swap + code[at + len(match.group(1)):]))
+
+        for match in re.finditer(r"(?<![\w'`$])(\d+)'([sS]?)([dDhHbB])([0-9a-fA-F_]+)\b"
+                                 r"|(?<![\w'`$.])(\d+)\b(?!')", text):
+            if depth[match.start()]:
+                continue
+            at = start + match.start()
+            if match.group(5) is not None:
+                value = int(match.group(5))
+                for step in (1, -1):
+                    if value + step >= 0:
+                        new = str(value + step)
+                        found.append(("constant", code[:at] + new + code[at + len(match.group(0)):]))
+                continue
+            width = int(match.group(1))
+            base = {"d": 10, "h": 16, "b": 2}[match.group(3).lower()]
+            value = int(match.group(4).replace("_", ""), base)
+            for step in (1, -1):
+                if 0 <= value + step < 2 ** width:
+                    digits = {10: "{:d}", 16: "{:x}", 2: "{:b}"}[base].format(value + step)
+                    new = f"{width}'{match.group(2)}{match.group(3)}{digits}"
+                    found.append(("constant", code[:at] + new + code[at + len(match.group(0)):]))
+
+        for match in re.finditer(r"&&|\|\||(?<![&|~])[&|](?![&|=])", text):
+            if depth[match.start()]:
+                continue
+            swap = {"&&": "||", "||": "&&", "&": "|", "|": "&"}[match.group(0)]
+            at = start + match.start()
+            found.append(("logic", code[:at] + swap + code[at + len(match.group(0)):]))
+
+        for match in re.finditer(r"(?<=[\w)\]}])\s*([+-])(?![:+-])", text):
+            if depth[match.start(1)]:
+                continue
+            at = start + match.start(1)
+            found.append(("arith", code[:at] + {"+": "-", "-": "+"}[match.group(1)] + code[at + 1:]))
+
+        for match in re.finditer(r"(?<![\w`'.$])([A-Za-z_]\w*)\[([^\[\]:`]+)\]", text):
+            if depth[match.start()] or match.group(1) in ("begin", "end"):
+                continue
+            at = start + match.start()
+            for bit in ("1'b0", "1'b1"):
+                found.append(("bit", code[:at] + bit + code[at + len(match.group(0)):]))
+    return [(name, new) for name, new in found if new != code]
+
+
+# -----------------------------------------------------------------------------
+# Drawing
+# -----------------------------------------------------------------------------
+def unit_files():
+    files = {}
+    for unit in UNITS:
+        listing = RTL / f"tq_{unit}.f"
+        for path in read_filelist(listing):
+            path = pathlib.Path(path)
+            if path.suffix == ".v" and path.name != "tq_pfc.v":
+                files[path.relative_to(RTL).as_posix()] = unit
+    return files
+
+
+def random_source(key, size=1 << 20):
+    """A fixed byte stream for shuf, SHA-256 of the seed, key and a counter."""
+    path = WORK / "random" / (hashlib.sha256(key.encode()).hexdigest()[:16] + ".bin")
+    if not path.exists():
+        path.parent.mkdir(parents=True, exist_ok=True)
+        blocks = (hashlib.sha256(f"{SEED}:{key}:{n}".encode()).digest() for n in range(size // 32))
+        path.write_bytes(b"".join(blocks))
+    return path
+
+
+def shuffle(items, key):
+    result = subprocess.run(["shuf", f"--random-source={random_source(key)}"],
+                            input="".join(item + "\n" for item in items),
+                            capture_output=True, text=True, check=True)
+    return result.stdout.splitlines()
+
+
+def draw(count, rows):
+    taken = {(row["file"], row["line"]) for row in rows}
+    missing = [name for name in unit_files() if not (RTL / name).is_file()]
+    if missing:
+        sys.exit(f"mutants: {', '.join(missing)} not written yet, draw refused")
+
+    pools = {"control": {}, "data": {}}
+    for name, unit in sorted(unit_files().items()):
+        for number, text in enumerate((RTL / name).read_text().splitlines(), 1):
+            code = text.split("//")[0].rstrip()
+            if not code.strip() or SKIP.search(code) or (name, str(number)) in taken:
+                continue
+            choices = options(code)
+            if choices:
+                kind = "control" if CONTROL.search(code) else "data"
+                pools[kind][f"{name}:{number}"] = (unit, text, choices)
+
+    key = f"draw{len(rows)}"
+    drawn = []
+    for kind in ("control", "data"):
+        share = count // 2 if kind == "control" else count - count // 2
+        for item in shuffle(sorted(pools[kind]), f"{key}:{kind}")[:share]:
+            unit, text, choices = pools[kind][item]
+            pick = int(shuffle([str(i) for i in range(len(choices))], f"{key}:{item}")[0])
+            name, number = item.rsplit(":", 1)
+            indent = len(text) - len(text.lstrip())
+            new = choices[pick][1] + text[len(text.split("//")[0].rstrip()):]
+            drawn.append({"unit": unit, "file": name, "line": number, "class": kind,
+                          "old": text.strip(), "new": new[indent:].strip(),
+                          "bench": "", "testcase": ""})
+    drawn.sort(key=lambda row: (UNITS.index(row["unit"]), row["file"], int(row["line"])))
+    for index, row in enumerate(drawn, len(rows) + 1):
+        row["id"] = f"m{index:02d}"
+    return rows + drawn
+
+
+# -----------------------------------------------------------------------------
+# Table
+# -----------------------------------------------------------------------------
+def load():
+    if not TABLE.exists():
+        return []
+    with open(TABLE, newline="") as handle:
+        return list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
+
+
+def save(rows):
+    TABLE.parent.mkdir(parents=True, exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, COLUMNS, delimiter="\t", quoting=csv.QUOTE_NONE,
+                                lineterminator="\n", escapechar="\\")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def show(rows, results=None):
+    for row in rows:
+        extra = f"  {results[row['id']]}" if results else ""
+        print(f"{row['id']:4} {row['unit']:9} {row['file']:22} {row['line']:>5} {row['class']:8} "
+              f"{row['bench'] or '-':30}{extra}\n     - {row['old']}\n     + {row['new']}")
+
+
+# -----------------------------------------------------------------------------
+# Running
+# -----------------------------------------------------------------------------
+def run_one(row):
+    if not row["bench"]:
+        return "no bench"
+    path = RTL / row["file"]
+    if not path.is_file():
+        return "LINE GONE"
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    def plain(text):
+        return "".join(text.split())
+
+    if number > len(lines) or plain(lines[number - 1]) != plain(row["old"]):
+        # edits and reformatting move the line, so it is found again by its text
+        same = [n for n, text in enumerate(lines, 1) if plain(text) == plain(row["old"])]
+        if len(same) != 1:
+            return "LINE GONE"
+        number = same[0]
+
+    work = WORK / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(RTL, work / "rtl")
+    text = lines[number - 1]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
+    (work / "rtl" / row["file"]).write_text("\n".join(lines) + "\n")
+
+    env = dict(os.environ, TQ_RTL_DIR=str(work / "rtl"), TQ_BUILD_DIR=str(work / "sim"))
+    if row["testcase"]:
+        env["COCOTB_TEST_FILTER"] = row["testcase"]
+    log = work / "run.log"
+    try:
+        with open(log, "w") as out:
+            result = subprocess.run([sys.executable, row["bench"]], cwd=ROOT, env=env,
+                                    stdout=out, stderr=subprocess.STDOUT, timeout=TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT"
+    text = log.read_text(errors="replace")
+    if result.returncode == 0:
+        return "SURVIVED"
+    # A failing test or a bound assertion that stops the simulation is a kill.
+    # A failure before the simulation started is a build error.
+    if re.search(r"failing test\(s\)|cocotb\.regression|Assertion failed", text):
+        return "killed"
+    return "BUILD ERROR"
+
+
+def run(ids):
+    rows = load()
+    if not rows:
+        sys.exit("mutants: no table, draw first")
+    chosen = [row for row in rows if not ids or row["id"] in ids]
+    results = {}
+    for row in chosen:
+        start = time.monotonic()
+        results[row["id"]] = run_one(row)
+        print(f"{row['id']:4} {results[row['id']]:12} {time.monotonic() - start:7.1f} s", flush=True)
+    print()
+    show(chosen, results)
+
+    tally = {}
+    for status in results.values():
+        tally[status] = tally.get(status, 0) + 1
+    print("\nmutants: " + ", ".join(f"{count} {status}" for status, count in sorted(tally.items())))
+    bad = [i for i, status in results.items() if status not in ("killed", "no bench")]
+    return 1 if bad else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--add", type=int, default=0,
+                             help="append this many rows to an existing table")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("ids", nargs="*")
+    bench_parser = sub.add_parser("bench", help="set the bench of a unit's rows")
+    bench_parser.add_argument("unit", choices=UNITS)
+    bench_parser.add_argument("bench")
+    bench_parser.add_argument("testcase", nargs="?", default="")
+    sub.add_parser("show")
+    options_ = parser.parse_args()
+
+    rows = load()
+    if options_.command == "draw":
+        if rows and not options_.add:
+            sys.exit("mutants: the table exists, later draws only add rows (draw --add N)")
+        rows = draw(options_.add or COUNT, rows)
+        save(rows)
+        show(rows)
+        return 0
+    if options_.command == "bench":
+        for row in rows:
+            if row["unit"] == options_.unit:
+                row["bench"] = options_.bench
+                row["testcase"] = options_.testcase
+        save(rows)
+        return 0
+    if options_.command == "show":
+        show(rows)
+        return 0
+    return run(set(options_.ids))
+
+
+if __name__ == "__main__":
+    sys.exit(main())

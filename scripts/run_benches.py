@@ -1,0 +1,183 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_benches.py : model tests, unit and top-level testbenches, coverage
+# =============================================================================
+import argparse
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[1]
+BUILD = ROOT / "build"
+TIMEOUT = 1800
+TARGET = 90.0
+
+# Benches that must exist; any other dv/unit/*/tb_*.py found is run as well
+REQUIRED = [
+    "dv/unit/regbuf/tb_regbuf.py",
+    "dv/unit/link/tb_link.py",
+    "dv/unit/puppi/tb_puppi.py",
+    "dv/unit/outsort/tb_outsort.py",
+    "dv/top/tb_top.py",
+]
+MODEL = "dv/model/test_model.py"
+
+
+# -----------------------------------------------------------------------------
+# Running
+# -----------------------------------------------------------------------------
+def bench_list():
+    found = sorted(str(p.relative_to(ROOT)) for p in ROOT.glob("dv/unit/*/tb_*.py"))
+    unit = [b for b in found if b not in REQUIRED]
+    return [b for b in REQUIRED if b.startswith("dv/unit/")] + unit + ["dv/top/tb_top.py"]
+
+
+def run(command, log, env):
+    start = time.monotonic()
+    try:
+        with open(log, "w") as out:
+            result = subprocess.run(command, cwd=ROOT, env=env, stdout=out,
+                                    stderr=subprocess.STDOUT, timeout=TIMEOUT)
+        status = "pass" if result.returncode == 0 else "FAIL"
+    except subprocess.TimeoutExpired:
+        status = "TIMEOUT"
+    return status, time.monotonic() - start
+
+
+def counts(log):
+    text = pathlib.Path(log).read_text(errors="replace")
+    tests = fails = skips = 0
+    for match in re.finditer(r"TESTS=(\d+) PASS=(\d+) FAIL=(\d+) SKIP=(\d+)", text):
+        tests += int(match.group(1))
+        fails += int(match.group(3))
+        skips += int(match.group(4))
+    match = re.search(r"^=*\s*(\d+ \w+(?:, \d+ \w+)*) in [\d.]+s", text, re.M)
+    if match:
+        words = dict((k, int(v)) for v, k in re.findall(r"(\d+) (\w+)", match.group(1)))
+        tests = sum(words.values())
+        fails = words.get("failed", 0) + words.get("error", 0) + words.get("errors", 0)
+        skips = words.get("skipped", 0)
+    return tests, fails, skips
+
+
+def report(status, name, log, seconds):
+    tests, fails, skips = counts(log)
+    print(f"{status:8} {name:36} tests {tests:4}  failed {fails:3}  skipped {skips:3}"
+          f"  {seconds:7.1f} s  {log.relative_to(ROOT)}", flush=True)
+
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+def collect(bench, store):
+    """Move the coverage file a bench left in its run folder into the store."""
+    found = [p for p in (ROOT / "dv").rglob("coverage.dat")]
+    found += [p for p in (BUILD / "cov" / "sim").rglob("coverage.dat")]
+    for index, path in enumerate(found):
+        shutil.move(str(path), store / f"{pathlib.Path(bench).stem}_{index}.dat")
+    return len(found)
+
+
+def summarize(info):
+    """Line and branch totals of rtl/ files from an lcov info file."""
+    lines = [0, 0]
+    branches = [0, 0]
+    keep = False
+    for line in info.read_text().splitlines():
+        if line.startswith("SF:"):
+            path = pathlib.Path(line[3:])
+            keep = path.parent.name == "rtl" and path.suffix == ".v"
+        elif keep and line.startswith("DA:"):
+            lines[0] += 1
+            lines[1] += int(line.split(",")[1]) > 0
+        elif keep and line.startswith("BRDA:"):
+            branches[0] += 1
+            branches[1] += line.split(",")[3] not in ("-", "0")
+    return lines, branches
+
+
+def coverage_report(store):
+    dats = sorted(str(p) for p in store.glob("*.dat"))
+    if not dats:
+        print("coverage: FAIL, no coverage data")
+        return 1
+    merged = store.parent / "merged.dat"
+    info = store.parent / "merged.info"
+    subprocess.run(["verilator_coverage", "--write", str(merged), *dats], check=True)
+    subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
+    subprocess.run(["verilator_coverage", "--annotate", str(store.parent / "annotated"),
+                    str(merged)], check=True, stdout=subprocess.DEVNULL)
+    lines, branches = summarize(info)
+    if lines[0] == 0:
+        print("coverage: FAIL, no rtl/ lines in the coverage data")
+        return 1
+    for name, (total, hit) in (("line", lines), ("branch", branches)):
+        figure = 100.0 * hit / total if total else 0.0
+        verdict = "met" if total and figure >= TARGET else "UNMET"
+        print(f"coverage: {name:6} {hit:6} of {total:6}  {figure:5.1f} %  "
+              f"target {TARGET:.0f} %  {verdict}")
+    print(f"coverage: annotated sources in {(store.parent / 'annotated').relative_to(ROOT)}")
+    return 0
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--coverage", action="store_true")
+    options = parser.parse_args()
+
+    env = dict(os.environ)
+    logs = BUILD / ("cov" if options.coverage else "test") / "logs"
+    store = BUILD / "cov" / "dat"
+    if logs.exists():
+        shutil.rmtree(logs)
+    logs.mkdir(parents=True)
+    if options.coverage:
+        env["TQ_COVERAGE"] = "1"
+        env["TQ_BUILD_DIR"] = str(BUILD / "cov" / "sim")
+        shutil.rmtree(store, ignore_errors=True)
+        store.mkdir(parents=True)
+        for stale in (ROOT / "dv").rglob("coverage.dat"):
+            stale.unlink()
+
+    failed = 0
+    passed = 0
+    for path in REQUIRED + [MODEL]:
+        if not (ROOT / path).is_file():
+            print(f"{'MISSING':8} {path}")
+            failed += 1
+
+    if not options.coverage and (ROOT / MODEL).is_file():
+        log = logs / "test_model.log"
+        status, seconds = run([sys.executable, "-m", "pytest", "-q", "dv/model"], log, env)
+        report(status, "dv/model", log, seconds)
+        failed += status != "pass"
+        passed += status == "pass"
+
+    for bench in bench_list():
+        if not (ROOT / bench).is_file():
+            continue
+        log = logs / (pathlib.Path(bench).stem + ".log")
+        status, seconds = run([sys.executable, bench], log, env)
+        report(status, bench, log, seconds)
+        failed += status != "pass"
+        passed += status == "pass"
+        if options.coverage and not collect(bench, store):
+            print(f"coverage: FAIL, {bench} left no coverage data")
+            failed += 1
+
+    if options.coverage:
+        print("coverage: model tests are not run, they hold no RTL")
+        failed += coverage_report(store)
+    print(f"{'coverage' if options.coverage else 'test'}: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
