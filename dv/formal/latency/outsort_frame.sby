@@ -1,3 +1,13 @@
+# =============================================================================
+# outsort_frame.sby : output frame timing with the ranking core cut out
+# =============================================================================
+# abc pdr, so the prove result is unbounded.  The ranking core is a black
+# box whose outputs are free on every cycle, so the frame holds for any
+# region contents.  The cover task reaches the last beat of a frame.
+#
+# Out-of-range selects give x bits, which are made free on every cycle; that
+# only adds behaviour.
+
 [tasks]
 prove
 cover

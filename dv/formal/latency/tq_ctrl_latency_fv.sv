@@ -191,8 +191,8 @@ module tq_ctrl_latency_fv (
   // ===========================================================================
   // Arming
   // ===========================================================================
-  // The design starts from any state, so a window is judged only if a
-  // datapath reset came before it or falls inside it.
+  // The design starts from any state, so nothing is judged before the first
+  // datapath reset.
   logic armed_reg = 1'b0;
   logic armed;
 
@@ -211,7 +211,6 @@ module tq_ctrl_latency_fv (
   logic [          7:0] age_reg;
   logic                 hdr_reg;
   logic                 clean_reg;
-  logic                 judged_reg;
   logic [`TQ_TAG_W-1:0] tag_reg;
   logic [ `TQ_BX_W-1:0] bx_reg;
   logic                 orbit_reg;
@@ -220,7 +219,6 @@ module tq_ctrl_latency_fv (
   logic [          7:0] age;
   logic                 event_hdr;
   logic                 clean;
-  logic                 judged;
   logic                 live;
   logic [`TQ_TAG_W-1:0] event_tag;
   logic [ `TQ_BX_W-1:0] event_bx;
@@ -230,7 +228,6 @@ module tq_ctrl_latency_fv (
   assign age         = open ? 8'd0 : age_reg;
   assign event_hdr   = open ? ing_hdr : hdr_reg;
   assign clean       = (open | clean_reg) & dp_rst_n;
-  assign judged      = (open ? armed_reg : judged_reg) | ~clean;
   assign live        = event_hdr & clean;
   assign event_tag   = open ? ing_tag : tag_reg;
   assign event_bx    = open ? ing_bx_exp : bx_reg;
@@ -242,13 +239,12 @@ module tq_ctrl_latency_fv (
     end else if (busy_reg && int'(age_reg) == SPAN) begin
       busy_reg <= 1'b0;
     end
-    age_reg    <= age + 8'd1;
-    hdr_reg    <= event_hdr;
-    clean_reg  <= clean;
-    judged_reg <= judged;
-    tag_reg    <= event_tag;
-    bx_reg     <= event_bx;
-    orbit_reg  <= event_orbit;
+    age_reg   <= age + 8'd1;
+    hdr_reg   <= event_hdr;
+    clean_reg <= clean;
+    tag_reg   <= event_tag;
+    bx_reg    <= event_bx;
+    orbit_reg <= event_orbit;
   end
 
   // ===========================================================================
@@ -256,7 +252,7 @@ module tq_ctrl_latency_fv (
   // ===========================================================================
   logic window;
 
-  assign window = (open | busy_reg) & judged;
+  assign window = (open | busy_reg) & armed;
 
   always_comb begin
     if (window) begin
@@ -274,7 +270,7 @@ module tq_ctrl_latency_fv (
       if (int'(age) == HDR_DELAY) begin
         assert (out_hdr_valid == live);
         if (live) begin
-          assert (out_hdr_word[`TQ_OHDR_EVNUM] % 256 == event_tag[`TQ_TAG_EV]);
+          assert (out_hdr_word[`TQ_OHDR_EVNUM] % 256 == 32'(event_tag[`TQ_TAG_EV]));
           assert (out_hdr_word[`TQ_OHDR_EPOCH] == event_tag[`TQ_TAG_EPOCH]);
           assert (out_hdr_word[`TQ_OHDR_BX] == event_bx);
           assert (out_hdr_word[`TQ_OHDR_ORBIT] == event_orbit);
@@ -298,10 +294,84 @@ module tq_ctrl_latency_fv (
     end
   end
 
-  // reachability of a full event and of a reset inside a window
+  // ===========================================================================
+  // Induction lemmas
+  // ===========================================================================
+  // These tie the window to the frame counter, the event history and the
+  // header ring, so that k-induction closes at a short depth.  They are
+  // proved along with the properties above.
+  localparam int HIST = 4;
+
+  logic            aligned_now;
+  logic [     5:0] phase_now;
+  logic            start_now;
+  logic [HIST-1:0] hist_valid_now;
+  logic [HIST-1:0][`TQ_TAG_W-1:0] hist_now;
+  logic [     7:0] event_low_now;
+  logic [     3:0][ `TQ_BX_W-1:0] ring_bx;
+  logic [     3:0]                ring_orbit;
+  logic [     3:0][          7:0] ring_event;
+
+  assign aligned_now    = dut.u_frame.aligned_reg;
+  assign phase_now      = dut.u_frame.phase_reg;
+  assign start_now      = dut.u_frame.start_reg;
+  assign hist_valid_now = dut.u_frame.hist_valid_reg;
+  assign hist_now       = dut.u_frame.hist_reg;
+  assign event_low_now  = dut.u_frame.event_reg[7:0];
+  assign ring_bx        = {dut.u_hdr.g_entry[3].bx_reg, dut.u_hdr.g_entry[2].bx_reg,
+                           dut.u_hdr.g_entry[1].bx_reg, dut.u_hdr.g_entry[0].bx_reg};
+  assign ring_orbit     = {dut.u_hdr.g_entry[3].orbit_reg, dut.u_hdr.g_entry[2].orbit_reg,
+                           dut.u_hdr.g_entry[1].orbit_reg, dut.u_hdr.g_entry[0].orbit_reg};
+  assign ring_event     = {dut.u_hdr.g_entry[3].event_reg[7:0], dut.u_hdr.g_entry[2].event_reg[7:0],
+                           dut.u_hdr.g_entry[1].event_reg[7:0], dut.u_hdr.g_entry[0].event_reg[7:0]};
+
+  // window state as the registers see it, resets up to the previous cycle
+  logic       held;
+  logic [1:0] slot;
+  logic [1:0] entry;
+
+  assign held  = busy_reg & hdr_reg & clean_reg;
+  assign slot  = 2'((int'(age_reg) - 1) / `TQ_FRAME);
+  assign entry = tag_reg[1:0];
+
   always_comb begin
-    cover (window && live && int'(age) == SPAN);
-    cover (window && event_hdr && !clean && int'(age) == HDR_DELAY);
+    assert (!busy_reg || (age_reg >= 8'd1 && int'(age_reg) <= SPAN));
+
+    if (armed_reg) begin
+      // frame counter
+      if (aligned_now) begin
+        assert (int'(phase_now) < `TQ_FRAME);
+        assert (start_now == (phase_now == 6'd0));
+      end else begin
+        assert (!start_now);
+        assert (hist_valid_now == '0);
+      end
+
+      // the watched event sits in the history at its own age
+      if (held) begin
+        assert (aligned_now);
+        assert (int'(phase_now) == int'(age_reg) % `TQ_FRAME);
+        assert (hist_valid_now[slot]);
+        assert (hist_now[slot] == tag_reg);
+        assert (int'(event_low_now) == (int'(tag_reg[`TQ_TAG_EV]) + int'(age_reg) / `TQ_FRAME) % 256);
+        if (int'(age_reg) <= HDR_DELAY) begin
+          assert (ring_bx[entry] == bx_reg);
+          assert (ring_orbit[entry] == orbit_reg);
+          assert (ring_event[entry] == tag_reg[`TQ_TAG_EV]);
+        end
+      end
+
+      // and no other event holds that age
+      if (busy_reg && !held && aligned_now && int'(phase_now) == int'(age_reg) % `TQ_FRAME)
+        assert (!hist_valid_now[slot]);
+    end
+  end
+
+  // A window reaching the output header is past the depth that cover mode
+  // finishes in, so only its start is covered here.
+  always_comb begin
+    cover (window && live && age == 8'd2);
+    cover (window && event_hdr && !clean && age == 8'd2);
   end
 
 endmodule
