@@ -69,7 +69,10 @@ module tq_pfc_chk (
     input wire                 out_start,
     input wire [          2:0] out_region,
     input wire [`TQ_TAG_W-1:0] out_tag,
-    input wire                 out_hdr_valid
+    input wire                 out_hdr_valid,
+
+    input wire [`TQ_CFG_W-1:0] cfg_bank0,
+    input wire [`TQ_CFG_W-1:0] cfg_bank1
 );
 
   wire rst = !aresetn || !dp_rst_n;
@@ -394,6 +397,38 @@ module tq_pfc_chk (
   assert property (@(posedge clk) disable iff (rst)
       rb_rd && read_run_reg && read_region_reg == 3'd5
       |-> rb_rd_tag[`TQ_TAG_EV] == read_tag_reg[`TQ_TAG_EV] + 8'd1);
+
+  // ===========================================================================
+  // Bank in use
+  // ===========================================================================
+  // An event reads its bank from its header until its last region leaves
+  // tq_outsort, so a bank must hold while an event of its epoch is in flight.
+  localparam BANK_HOLD = `TQ_LATENCY + `TQ_FRAME;
+  reg [7:0] bank_busy_reg[2];
+
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_bank
+      always @(posedge clk) begin
+        if (!aresetn) begin
+          bank_busy_reg[b] <= 8'd0;
+        end else if (ing_hdr && ing_tag[`TQ_TAG_EPOCH] == b) begin
+          bank_busy_reg[b] <= 8'(BANK_HOLD);
+        end else if (bank_busy_reg[b] != 8'd0) begin
+          bank_busy_reg[b] <= bank_busy_reg[b] - 8'd1;
+        end
+      end
+    end
+  endgenerate
+
+  // The count covers earlier events only on a header cycle, so a snapshot
+  // into a bank that an earlier event still reads fails here.
+  a_bank0_held :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      bank_busy_reg[0] != 8'd0 |=> cfg_bank0 == $past(cfg_bank0));
+  a_bank1_held :
+  assert property (@(posedge clk) disable iff (!aresetn)
+      bank_busy_reg[1] != 8'd0 |=> cfg_bank1 == $past(cfg_bank1));
 
 endmodule
 
