@@ -62,6 +62,10 @@
 `define TQ_ID_W            3
 `define TQ_W_W             8
 `define TQ_CONE_W          7
+`define TQ_REGION_W        3
+`define TQ_DROP_W          10
+`define TQ_OOS_W           4
+`define TQ_TRUNC_W         6
 `define TQ_TAG_W           9
 `define TQ_EVNUM_W         32
 `define TQ_ORBIT_LEN_W     10

@@ -4,54 +4,54 @@
 `include "tq_defs.vh"
 
 module tq_pfc (
-    input  wire        clk,
-    input  wire        aresetn,
-    input  wire        presetn,
+    input wire clk,
+    input wire aresetn,
+    input wire presetn,
 
     // track links
-    input  wire        s_trk0_tvalid,
-    input  wire [63:0] s_trk0_tdata,
-    input  wire        s_trk0_tlast,
-    input  wire        s_trk0_tuser,
-    input  wire        s_trk1_tvalid,
-    input  wire [63:0] s_trk1_tdata,
-    input  wire        s_trk1_tlast,
-    input  wire        s_trk1_tuser,
-    input  wire        s_trk2_tvalid,
-    input  wire [63:0] s_trk2_tdata,
-    input  wire        s_trk2_tlast,
-    input  wire        s_trk2_tuser,
+    input wire        s_trk0_tvalid,
+    input wire [63:0] s_trk0_tdata,
+    input wire        s_trk0_tlast,
+    input wire        s_trk0_tuser,
+    input wire        s_trk1_tvalid,
+    input wire [63:0] s_trk1_tdata,
+    input wire        s_trk1_tlast,
+    input wire        s_trk1_tuser,
+    input wire        s_trk2_tvalid,
+    input wire [63:0] s_trk2_tdata,
+    input wire        s_trk2_tlast,
+    input wire        s_trk2_tuser,
 
     // hadronic cluster links
-    input  wire        s_had0_tvalid,
-    input  wire [63:0] s_had0_tdata,
-    input  wire        s_had0_tlast,
-    input  wire        s_had0_tuser,
-    input  wire        s_had1_tvalid,
-    input  wire [63:0] s_had1_tdata,
-    input  wire        s_had1_tlast,
-    input  wire        s_had1_tuser,
+    input wire        s_had0_tvalid,
+    input wire [63:0] s_had0_tdata,
+    input wire        s_had0_tlast,
+    input wire        s_had0_tuser,
+    input wire        s_had1_tvalid,
+    input wire [63:0] s_had1_tdata,
+    input wire        s_had1_tlast,
+    input wire        s_had1_tuser,
 
     // EM cluster links
-    input  wire        s_em0_tvalid,
-    input  wire [63:0] s_em0_tdata,
-    input  wire        s_em0_tlast,
-    input  wire        s_em0_tuser,
-    input  wire        s_em1_tvalid,
-    input  wire [63:0] s_em1_tdata,
-    input  wire        s_em1_tlast,
-    input  wire        s_em1_tuser,
+    input wire        s_em0_tvalid,
+    input wire [63:0] s_em0_tdata,
+    input wire        s_em0_tlast,
+    input wire        s_em0_tuser,
+    input wire        s_em1_tvalid,
+    input wire [63:0] s_em1_tdata,
+    input wire        s_em1_tlast,
+    input wire        s_em1_tuser,
 
     // muon link
-    input  wire        s_mu_tvalid,
-    input  wire [63:0] s_mu_tdata,
-    input  wire        s_mu_tlast,
-    input  wire        s_mu_tuser,
+    input wire        s_mu_tvalid,
+    input wire [63:0] s_mu_tdata,
+    input wire        s_mu_tlast,
+    input wire        s_mu_tuser,
 
     // vertex link
-    input  wire        s_vtx_tvalid,
-    input  wire [63:0] s_vtx_tdata,
-    input  wire        s_vtx_tlast,
+    input wire        s_vtx_tvalid,
+    input wire [63:0] s_vtx_tdata,
+    input wire        s_vtx_tlast,
 
     // candidate streams
     output wire        m_pf0_tvalid,
@@ -68,136 +68,136 @@ module tq_pfc (
     output wire        m_pf2_tuser,
 
     // APB4 slave
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [11:0] paddr,
-    input  wire [31:0] pwdata,
-    input  wire [ 3:0] pstrb,
-    input  wire [ 2:0] pprot,
-    output wire [31:0] prdata,
-    output wire        pready,
-    output wire        pslverr
+    input  wire                    psel,
+    input  wire                    penable,
+    input  wire                    pwrite,
+    input  wire [            11:0] paddr,
+    input  wire [            31:0] pwdata,
+    input  wire [             3:0] pstrb,
+    input  wire [`TQ_REGION_W-1:0] pprot,
+    output wire [            31:0] prdata,
+    output wire                    pready,
+    output wire                    pslverr
 );
 
   // ===========================================================================
   // Control and configuration
   // ===========================================================================
-  wire                          dp_rst_n;
-  wire [       `TQ_CFG_W-1:0]   cfg_bank0;
-  wire [       `TQ_CFG_W-1:0]   cfg_bank1;
+  wire                                        dp_rst_n;
+  wire [                       `TQ_CFG_W-1:0] cfg_bank0;
+  wire [                       `TQ_CFG_W-1:0] cfg_bank1;
 
-  wire                          ing_run;
-  wire                          ing_hdr;
-  wire [       `TQ_TAG_W-1:0]   ing_tag;
-  wire [        `TQ_BX_W-1:0]   ing_bx_exp;
-  wire                          ing_orbit_exp;
+  wire                                        ing_run;
+  wire                                        ing_hdr;
+  wire [                       `TQ_TAG_W-1:0] ing_tag;
+  wire [                        `TQ_BX_W-1:0] ing_bx_exp;
+  wire                                        ing_orbit_exp;
 
-  wire                          rb_rd;
-  wire [                 2:0]   rb_rd_region;
-  wire [       `TQ_TAG_W-1:0]   rb_rd_tag;
+  wire                                        rb_rd;
+  wire [                    `TQ_REGION_W-1:0] rb_rd_region;
+  wire [                       `TQ_TAG_W-1:0] rb_rd_tag;
 
-  wire                          link_start;
-  wire [                 2:0]   link_region;
-  wire [       `TQ_TAG_W-1:0]   link_tag;
+  wire                                        link_start;
+  wire [                    `TQ_REGION_W-1:0] link_region;
+  wire [                       `TQ_TAG_W-1:0] link_tag;
 
-  wire                          vtx_open;
-  wire [       `TQ_TAG_W-1:0]   vtx_open_tag;
-  wire [        `TQ_BX_W-1:0]   vtx_open_bx;
-  wire                          vtx_freeze;
-  wire [       `TQ_TAG_W-1:0]   vtx_freeze_tag;
-  wire                          vtx_start;
-  wire [                 2:0]   vtx_region;
-  wire [       `TQ_TAG_W-1:0]   vtx_tag;
-  wire                          vtx_rel;
-  wire [                 2:0]   vtx_rel_region;
-  wire [       `TQ_TAG_W-1:0]   vtx_rel_tag;
+  wire                                        vtx_open;
+  wire [                       `TQ_TAG_W-1:0] vtx_open_tag;
+  wire [                        `TQ_BX_W-1:0] vtx_open_bx;
+  wire                                        vtx_freeze;
+  wire [                       `TQ_TAG_W-1:0] vtx_freeze_tag;
+  wire                                        vtx_start;
+  wire [                    `TQ_REGION_W-1:0] vtx_region;
+  wire [                       `TQ_TAG_W-1:0] vtx_tag;
+  wire                                        vtx_rel;
+  wire [                    `TQ_REGION_W-1:0] vtx_rel_region;
+  wire [                       `TQ_TAG_W-1:0] vtx_rel_tag;
 
-  wire                          puppi_start;
-  wire [                 2:0]   puppi_region;
-  wire [       `TQ_TAG_W-1:0]   puppi_tag;
+  wire                                        puppi_start;
+  wire [                    `TQ_REGION_W-1:0] puppi_region;
+  wire [                       `TQ_TAG_W-1:0] puppi_tag;
 
-  wire                          out_start;
-  wire [                 2:0]   out_region;
-  wire [       `TQ_TAG_W-1:0]   out_tag;
-  wire                          out_hdr_valid;
-  wire [                63:0]   out_hdr_word;
+  wire                                        out_start;
+  wire [                    `TQ_REGION_W-1:0] out_region;
+  wire [                       `TQ_TAG_W-1:0] out_tag;
+  wire                                        out_hdr_valid;
+  wire [                                63:0] out_hdr_word;
 
   // ===========================================================================
   // Status from the units
   // ===========================================================================
-  wire [       `TQ_NPORT-1:0]   hdr_valid;
-  wire [       `TQ_NPORT-1:0]   hdr_orbit;
-  wire [`TQ_NPORT*`TQ_BX_W-1:0] hdr_bx;
+  wire [                       `TQ_NPORT-1:0] hdr_valid;
+  wire [                       `TQ_NPORT-1:0] hdr_orbit;
+  wire [              `TQ_NPORT*`TQ_BX_W-1:0] hdr_bx;
 
-  wire                          ing_evt_valid;
-  wire [       `TQ_TAG_W-1:0]   ing_evt_tag;
-  wire                          ing_evt_link_err;
-  wire [                 9:0]   ing_evt_drop_trk;
-  wire [                 9:0]   ing_evt_drop_had;
-  wire [                 9:0]   ing_evt_drop_em;
-  wire [                 9:0]   ing_evt_drop_mu;
-  wire [       `TQ_NPORT-1:0]   ing_stat_align_err;
-  wire [       `TQ_NPORT-1:0]   ing_stat_proto_err;
-  wire [                 3:0]   ing_stat_oos;
+  wire                                        ing_evt_valid;
+  wire [                       `TQ_TAG_W-1:0] ing_evt_tag;
+  wire                                        ing_evt_link_err;
+  wire [                      `TQ_DROP_W-1:0] ing_evt_drop_trk;
+  wire [                      `TQ_DROP_W-1:0] ing_evt_drop_had;
+  wire [                      `TQ_DROP_W-1:0] ing_evt_drop_em;
+  wire [                      `TQ_DROP_W-1:0] ing_evt_drop_mu;
+  wire [                       `TQ_NPORT-1:0] ing_stat_align_err;
+  wire [                       `TQ_NPORT-1:0] ing_stat_proto_err;
+  wire [                       `TQ_OOS_W-1:0] ing_stat_oos;
 
-  wire                          vtx_frz_valid;
-  wire [       `TQ_TAG_W-1:0]   vtx_frz_tag;
-  wire [        `TQ_Z0_W-1:0]   vtx_frz_z0;
-  wire                          vtx_frz_missing;
-  wire                          vtx_stat_late;
-  wire                          vtx_stat_unmatched;
-  wire                          vtx_stat_dup;
+  wire                                        vtx_frz_valid;
+  wire [                       `TQ_TAG_W-1:0] vtx_frz_tag;
+  wire [                        `TQ_Z0_W-1:0] vtx_frz_z0;
+  wire                                        vtx_frz_missing;
+  wire                                        vtx_stat_late;
+  wire                                        vtx_stat_unmatched;
+  wire                                        vtx_stat_dup;
 
-  wire                          out_stat_valid;
-  wire [                 5:0]   out_stat_trunc;
+  wire                                        out_stat_valid;
+  wire [                     `TQ_TRUNC_W-1:0] out_stat_trunc;
 
   // ===========================================================================
   // Hand-off buses
   // ===========================================================================
-  wire                                              lane_sof;
-  wire [                             `TQ_TAG_W-1:0] lane_tag;
-  wire [`TQ_NREG*`TQ_NTRK_LINK*`TQ_TRK_W-1:0]       lane_trk;
-  wire [          `TQ_NREG*`TQ_NTRK_LINK-1:0]       lane_trk_valid;
-  wire [ `TQ_NREG*`TQ_NHAD_LINK*`TQ_CL_W-1:0]       lane_had;
-  wire [          `TQ_NREG*`TQ_NHAD_LINK-1:0]       lane_had_valid;
-  wire [  `TQ_NREG*`TQ_NEM_LINK*`TQ_CL_W-1:0]       lane_em;
-  wire [           `TQ_NREG*`TQ_NEM_LINK-1:0]       lane_em_valid;
-  wire [  `TQ_NREG*`TQ_NMU_LINK*`TQ_CL_W-1:0]       lane_mu;
-  wire [           `TQ_NREG*`TQ_NMU_LINK-1:0]       lane_mu_valid;
+  wire                                        lane_sof;
+  wire [                       `TQ_TAG_W-1:0] lane_tag;
+  wire [`TQ_NREG*`TQ_NTRK_LINK*`TQ_TRK_W-1:0] lane_trk;
+  wire [          `TQ_NREG*`TQ_NTRK_LINK-1:0] lane_trk_valid;
+  wire [ `TQ_NREG*`TQ_NHAD_LINK*`TQ_CL_W-1:0] lane_had;
+  wire [          `TQ_NREG*`TQ_NHAD_LINK-1:0] lane_had_valid;
+  wire [  `TQ_NREG*`TQ_NEM_LINK*`TQ_CL_W-1:0] lane_em;
+  wire [           `TQ_NREG*`TQ_NEM_LINK-1:0] lane_em_valid;
+  wire [  `TQ_NREG*`TQ_NMU_LINK*`TQ_CL_W-1:0] lane_mu;
+  wire [           `TQ_NREG*`TQ_NMU_LINK-1:0] lane_mu_valid;
 
-  wire                          rb_valid;
-  wire [                 2:0]   rb_region;
-  wire [       `TQ_TAG_W-1:0]   rb_tag;
-  wire [   `TQ_TRK_BUS_W-1:0]   rb_trk;
-  wire [        `TQ_NTRK-1:0]   rb_trk_valid;
-  wire [   `TQ_HAD_BUS_W-1:0]   rb_had;
-  wire [        `TQ_NHAD-1:0]   rb_had_valid;
-  wire [    `TQ_EM_BUS_W-1:0]   rb_em;
-  wire [         `TQ_NEM-1:0]   rb_em_valid;
-  wire [    `TQ_MU_BUS_W-1:0]   rb_mu;
-  wire [         `TQ_NMU-1:0]   rb_mu_valid;
+  wire                                        rb_valid;
+  wire [                    `TQ_REGION_W-1:0] rb_region;
+  wire [                       `TQ_TAG_W-1:0] rb_tag;
+  wire [                   `TQ_TRK_BUS_W-1:0] rb_trk;
+  wire [                        `TQ_NTRK-1:0] rb_trk_valid;
+  wire [                   `TQ_HAD_BUS_W-1:0] rb_had;
+  wire [                        `TQ_NHAD-1:0] rb_had_valid;
+  wire [                    `TQ_EM_BUS_W-1:0] rb_em;
+  wire [                         `TQ_NEM-1:0] rb_em_valid;
+  wire [                    `TQ_MU_BUS_W-1:0] rb_mu;
+  wire [                         `TQ_NMU-1:0] rb_mu_valid;
 
-  wire                          lk_valid;
-  wire [                 2:0]   lk_region;
-  wire [       `TQ_TAG_W-1:0]   lk_tag;
-  wire [    `TQ_CH_BUS_W-1:0]   lk_ch;
-  wire [    `TQ_NE_BUS_W-1:0]   lk_ne;
+  wire                                        lk_valid;
+  wire [                    `TQ_REGION_W-1:0] lk_region;
+  wire [                       `TQ_TAG_W-1:0] lk_tag;
+  wire [                    `TQ_CH_BUS_W-1:0] lk_ch;
+  wire [                    `TQ_NE_BUS_W-1:0] lk_ne;
 
-  wire                          va_valid;
-  wire [                 2:0]   va_region;
-  wire [       `TQ_TAG_W-1:0]   va_tag;
-  wire [       `TQ_TAG_W-1:0]   va_vtx_tag;
-  wire [        `TQ_Z0_W-1:0]   va_z0;
-  wire                          va_vtx_missing;
-  wire [    `TQ_CH_BUS_W-1:0]   va_ch;
-  wire [    `TQ_NE_BUS_W-1:0]   va_ne;
+  wire                                        va_valid;
+  wire [                    `TQ_REGION_W-1:0] va_region;
+  wire [                       `TQ_TAG_W-1:0] va_tag;
+  wire [                       `TQ_TAG_W-1:0] va_vtx_tag;
+  wire [                        `TQ_Z0_W-1:0] va_z0;
+  wire                                        va_vtx_missing;
+  wire [                    `TQ_CH_BUS_W-1:0] va_ch;
+  wire [                    `TQ_NE_BUS_W-1:0] va_ne;
 
-  wire                          pp_valid;
-  wire [                 2:0]   pp_region;
-  wire [       `TQ_TAG_W-1:0]   pp_tag;
-  wire [    `TQ_CH_BUS_W-1:0]   pp_ch;
-  wire [    `TQ_NE_BUS_W-1:0]   pp_ne;
+  wire                                        pp_valid;
+  wire [                    `TQ_REGION_W-1:0] pp_region;
+  wire [                       `TQ_TAG_W-1:0] pp_tag;
+  wire [                    `TQ_CH_BUS_W-1:0] pp_ch;
+  wire [                    `TQ_NE_BUS_W-1:0] pp_ne;
 
   // ===========================================================================
   // Units
