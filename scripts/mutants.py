@@ -3,6 +3,7 @@
 # mutants.py : draw one-line RTL faults and run them against the benches
 # =============================================================================
 import argparse
+import concurrent.futures
 import csv
 import hashlib
 import os
@@ -18,7 +19,10 @@ RTL = ROOT / "rtl"
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = ROOT / "build" / "mutants"
 UNITS = ("ctrl", "ingress", "regbuf", "link", "vtxassoc", "puppi", "outsort")
-COLUMNS = ("id", "unit", "file", "line", "class", "old", "new", "bench", "testcase")
+COLUMNS = ("id", "unit", "file", "line", "class", "old", "new", "bench", "testcase", "status",
+           "reason")
+# rows that are kept in the table but not run, each with its reason
+RETIRED = ("line gone", "equivalent", "waived")
 SEED = "tarqeq-pfc mutants"
 COUNT = 30
 TIMEOUT = 3600
@@ -222,7 +226,11 @@ def load():
     if not TABLE.exists():
         return []
     with open(TABLE, newline="") as handle:
-        return list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
+        rows = list(csv.DictReader(handle, delimiter="\t", quoting=csv.QUOTE_NONE))
+    for row in rows:
+        for column in COLUMNS:
+            row[column] = row.get(column) or ""
+    return rows
 
 
 def save(rows):
@@ -234,33 +242,63 @@ def save(rows):
         writer.writerows(rows)
 
 
-def show(rows, results=None):
+def show(rows, results=None, places=None):
     for row in rows:
         extra = f"  {results[row['id']]}" if results else ""
-        print(f"{row['id']:4} {row['unit']:9} {row['file']:22} {row['line']:>5} {row['class']:8} "
-              f"{row['bench'] or '-':30}{extra}\n     - {row['old']}\n     + {row['new']}")
+        line = row["line"]
+        if places and str(places[row["id"]]) != line:
+            line = f"{line}>{places[row['id']] or 'gone'}"
+        print(f"{row['id']:4} {row['unit']:9} {row['file']:22} {line:>9} {row['class']:8} "
+              f"{row['bench'] or '-':30} {row['testcase'] or '-':34}{extra}\n"
+              f"     - {row['old']}\n     + {row['new']}")
+        if row["reason"]:
+            print(f"     {row['status']}: {row['reason']}")
 
 
 # -----------------------------------------------------------------------------
 # Running
 # -----------------------------------------------------------------------------
-def run_one(row):
+def plain(text):
+    return "".join(text.split())
+
+
+def locate(rows):
+    """Current line of every row, or None when its text is gone or cannot be placed."""
+    found = {}
+    for name in sorted({row["file"] for row in rows}):
+        path = RTL / name
+        lines = path.read_text().splitlines() if path.is_file() else []
+        mine = [row for row in rows if row["file"] == name]
+        places = {row["id"]: [n for n, text in enumerate(lines, 1)
+                              if plain(text) == plain(row["old"])] for row in mine}
+
+        # Edits move lines, so a row is found again by its text. A text that
+        # occurs more than once is taken at its own line number, or where the
+        # nearest unique rows above and below it have moved, and only when
+        # that leaves one place.
+        shifts = sorted((int(row["line"]), places[row["id"]][0] - int(row["line"]))
+                        for row in mine if len(places[row["id"]]) == 1)
+        for row in mine:
+            number, same = int(row["line"]), places[row["id"]]
+            if len(same) < 2:
+                found[row["id"]] = same[0] if same else None
+                continue
+            above = [shift for line, shift in shifts if line < number][-1:]
+            below = [shift for line, shift in shifts if line > number][:1]
+            guesses = {number} | {number + shift for shift in above + below}
+            hits = sorted(guesses & set(same))
+            found[row["id"]] = hits[0] if len(hits) == 1 else None
+    return found
+
+
+def run_one(row, number):
+    if row["status"] in RETIRED:
+        return row["status"]
     if not row["bench"]:
         return "no bench"
-    path = RTL / row["file"]
-    if not path.is_file():
+    if number is None:
         return "LINE GONE"
-    lines = path.read_text().splitlines()
-    number = int(row["line"])
-    def plain(text):
-        return "".join(text.split())
-
-    if number > len(lines) or plain(lines[number - 1]) != plain(row["old"]):
-        # edits and reformatting move the line, so it is found again by its text
-        same = [n for n, text in enumerate(lines, 1) if plain(text) == plain(row["old"])]
-        if len(same) != 1:
-            return "LINE GONE"
-        number = same[0]
+    lines = (RTL / row["file"]).read_text().splitlines()
 
     work = WORK / row["id"]
     shutil.rmtree(work, ignore_errors=True)
@@ -271,7 +309,7 @@ def run_one(row):
 
     env = dict(os.environ, TQ_RTL_DIR=str(work / "rtl"), TQ_BUILD_DIR=str(work / "sim"))
     if row["testcase"]:
-        env["COCOTB_TEST_FILTER"] = row["testcase"]
+        env["COCOTB_TEST_FILTER"] = rf"\.{re.escape(row['testcase'])}$"
     log = work / "run.log"
     try:
         with open(log, "w") as out:
@@ -282,31 +320,51 @@ def run_one(row):
     text = log.read_text(errors="replace")
     if result.returncode == 0:
         return "SURVIVED"
+
     # A failing test or a bound assertion that stops the simulation is a kill.
-    # A failure before the simulation started is a build error.
-    if re.search(r"failing test\(s\)|cocotb\.regression|Assertion failed", text):
+    # The bench also fails when the filter matches no test, so a named test
+    # must be seen running.
+    if row["testcase"] and not re.search(rf"running \S+\.{re.escape(row['testcase'])}\b", text):
+        return "NO TEST"
+    if re.search(r"\*\*\s+\S+\s+FAIL\b|Assertion failed", text):
         return "killed"
     return "BUILD ERROR"
 
 
-def run(ids):
+def run(ids, jobs):
     rows = load()
     if not rows:
         sys.exit("mutants: no table, draw first")
     chosen = [row for row in rows if not ids or row["id"] in ids]
+    places = locate(rows)
     results = {}
-    for row in chosen:
+
+    def job(row):
         start = time.monotonic()
-        results[row["id"]] = run_one(row)
-        print(f"{row['id']:4} {results[row['id']]:12} {time.monotonic() - start:7.1f} s", flush=True)
+        status = run_one(row, places[row["id"]])
+        return row["id"], status, time.monotonic() - start
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for name, status, seconds in pool.map(job, chosen):
+            results[name] = status
+            print(f"{name:4} {status:12} {seconds:7.1f} s", flush=True)
     print()
-    show(chosen, results)
+    show(chosen, results, places)
 
     tally = {}
     for status in results.values():
         tally[status] = tally.get(status, 0) + 1
     print("\nmutants: " + ", ".join(f"{count} {status}" for status, count in sorted(tally.items())))
-    bad = [i for i, status in results.items() if status not in ("killed", "no bench")]
+    bad = [i for i, status in results.items() if status not in ("killed", "no bench") + RETIRED]
+
+    # retired rows need a reason, and at most two may be waived
+    unexplained = [row["id"] for row in rows if row["status"] and not row["reason"]]
+    unknown = [row["id"] for row in rows if row["status"] and row["status"] not in RETIRED]
+    waived = [row["id"] for row in rows if row["status"] == "waived"]
+    if unexplained or unknown or len(waived) > 2:
+        print(f"mutants: FAIL, no reason {unexplained}, unknown status {unknown}, "
+              f"{len(waived)} waived")
+        return 1
     return 1 if bad else 0
 
 
@@ -318,6 +376,8 @@ def main():
                              help="append this many rows to an existing table")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
+    run_parser.add_argument("-j", "--jobs", type=int, default=min(4, os.cpu_count() or 1),
+                            help="mutants run at once")
     bench_parser = sub.add_parser("bench", help="set the bench of a unit's rows")
     bench_parser.add_argument("unit", choices=UNITS)
     bench_parser.add_argument("bench")
@@ -341,9 +401,9 @@ def main():
         save(rows)
         return 0
     if options_.command == "show":
-        show(rows)
+        show(rows, places=locate(rows))
         return 0
-    return run(set(options_.ids))
+    return run(set(options_.ids), max(1, options_.jobs))
 
 
 if __name__ == "__main__":

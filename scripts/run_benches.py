@@ -83,21 +83,26 @@ def collect(bench, store):
 
 
 def summarize(info):
-    """Line and branch totals of rtl/ files from an lcov info file."""
-    lines = [0, 0]
-    branches = [0, 0]
-    keep = False
+    """Line and branch counts, hit and total, of every rtl/ file in an lcov info file."""
+    files = {}
+    current = None
     for line in info.read_text().splitlines():
         if line.startswith("SF:"):
-            path = pathlib.Path(line[3:])
-            keep = path.parent.name == "rtl" and path.suffix == ".v"
-        elif keep and line.startswith("DA:"):
-            lines[0] += 1
-            lines[1] += int(line.split(",")[1]) > 0
-        elif keep and line.startswith("BRDA:"):
-            branches[0] += 1
-            branches[1] += line.split(",")[3] not in ("-", "0")
-    return lines, branches
+            path = pathlib.Path(line[3:]).resolve()
+            current = None
+            if path.parent == (ROOT / "rtl").resolve():
+                current = files.setdefault(path.name, {"line": [0, 0], "branch": [0, 0]})
+        elif current is not None and line.startswith("DA:"):
+            current["line"][0] += 1
+            current["line"][1] += int(line.split(",")[1]) > 0
+        elif current is not None and line.startswith("BRDA:"):
+            current["branch"][0] += 1
+            current["branch"][1] += line.split(",")[3] not in ("-", "0")
+    return files
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
 
 
 def coverage_report(store):
@@ -107,21 +112,46 @@ def coverage_report(store):
         return 1
     merged = store.parent / "merged.dat"
     info = store.parent / "merged.info"
+    for stale in (merged, info):
+        stale.unlink(missing_ok=True)
     subprocess.run(["verilator_coverage", "--write", str(merged), *dats], check=True)
     subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
     subprocess.run(["verilator_coverage", "--annotate", str(store.parent / "annotated"),
                     str(merged)], check=True, stdout=subprocess.DEVNULL)
-    lines, branches = summarize(info)
-    if lines[0] == 0:
-        print("coverage: FAIL, no rtl/ lines in the coverage data")
+    files = summarize(info)
+
+    # every RTL file with procedural code must appear, since only that carries
+    # coverage points (tq_pfc.v holds instances and wires alone)
+    sources = sorted(p.name for p in (ROOT / "rtl").glob("tq_*.v")
+                     if re.search(r"\balways\b", p.read_text()))
+    missing = [name for name in sources if name not in files]
+    if missing:
+        print(f"coverage: FAIL, no coverage data for {', '.join(missing)}")
         return 1
-    for name, (total, hit) in (("line", lines), ("branch", branches)):
-        figure = 100.0 * hit / total if total else 0.0
-        verdict = "met" if total and figure >= TARGET else "UNMET"
-        print(f"coverage: {name:6} {hit:6} of {total:6}  {figure:5.1f} %  "
+    totals = {"line": [0, 0], "branch": [0, 0]}
+    print(f"coverage: {'file':24} {'lines':>15} {'branches':>15}")
+    for name, counts in sorted(files.items()):
+        row = []
+        for kind in ("line", "branch"):
+            total, hit = counts[kind]
+            totals[kind][0] += total
+            totals[kind][1] += hit
+            row.append(f"{hit:5}/{total:5} {percent(hit, total):5.1f}%" if total else f"{'-':>17}")
+        print(f"coverage: {name:24} {row[0]} {row[1]}")
+    failed = 0
+    for kind in ("line", "branch"):
+        total, hit = totals[kind]
+        if total == 0:
+            print(f"coverage: FAIL, no {kind} data for rtl/ in {info.relative_to(ROOT)}")
+            failed = 1
+            continue
+        figure = percent(hit, total)
+        verdict = "met" if figure >= TARGET else "UNMET"
+        failed |= figure < TARGET
+        print(f"coverage: {kind:6} {hit:6} of {total:6}  {figure:5.1f} %  "
               f"target {TARGET:.0f} %  {verdict}")
     print(f"coverage: annotated sources in {(store.parent / 'annotated').relative_to(ROOT)}")
-    return 0
+    return failed
 
 
 # -----------------------------------------------------------------------------

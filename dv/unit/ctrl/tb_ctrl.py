@@ -527,6 +527,31 @@ def cdf_addr(i):
 
 
 @cocotb.test()
+async def test_staging_locked_by_commit(dut):
+    """Every staging register and table entry refuses a write while COMMIT is set."""
+    h = await start(dut, 18)
+    apb = h.apb
+    addrs = [REG[name] for name in STAGING] + [res_addr(i) for i in range(RES_N)] \
+        + [cdf_addr(i) for i in range(CDF_N)]
+    # no link headers, so no snapshot clears COMMIT during the test
+    await apb.write(REG["CTRL"], 1)
+    before = {}
+    for addr in addrs:
+        before[addr] = await apb.read(addr)
+        await apb.write(addr, before[addr] ^ 1, error_expected=True)
+        assert await apb.read(addr) == before[addr], f"{addr:#x} written under COMMIT"
+    assert await apb.read(REG["CTRL"]) == 1
+
+    # the same values are legal once COMMIT is cleared
+    await apb.write(REG["CTRL"], 0)
+    for addr in addrs:
+        await apb.write(addr, before[addr] ^ 1)
+        assert await apb.read(addr) == before[addr] ^ 1, f"{addr:#x} refused without COMMIT"
+    await h.cycles(4)
+    h.finish()
+
+
+@cocotb.test()
 async def test_snapshot_epoch(dut):
     """Commit mid-orbit lands on the next orbit start and flips the epoch."""
     h = await start(dut, 9)

@@ -645,6 +645,50 @@ async def test_reset_in_traffic(dut):
     assert evts == 3
 
 
+
+@cocotb.test()
+async def test_lanes_quiet_from_reset(dut):
+    """No lane start or lane valid during reset and before the first frame."""
+    rng = random.Random(30)
+    dut.rst_n.value = 0
+    dut.ing_run.value = 0
+    dut.ing_hdr.value = 0
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+
+    # link traffic, headers included, while the reset is held
+    errors = []
+    for cycle in range(12):
+        await FallingEdge(dut.clk)
+        for p in range(NPORT):
+            port_signal(dut, p, "tvalid").value = 1
+            port_signal(dut, p, "tuser").value = int(cycle % 4 == 0)
+            port_signal(dut, p, "tlast").value = rng.getrandbits(1)
+            port_signal(dut, p, "tdata").value = random_object(rng, 0)
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.lane_sof.value):
+            errors.append(f"reset cycle {cycle}: lane_sof set")
+        for name, *_ in TYPES:
+            if getattr(dut, f"lane_{name}_valid").value.to_unsigned():
+                errors.append(f"reset cycle {cycle}: lane_{name}_valid set")
+        if int(dut.ing_evt_valid.value):
+            errors.append(f"reset cycle {cycle}: ing_evt_valid set")
+    for e in errors[:25]:
+        dut._log.error(e)
+    assert not errors, f"{len(errors)} outputs set in reset"
+
+    # stopped traffic after the reset, then the first events
+    stim = Stim(rng, 3 * FRAME + 60, phi_ctr=(0, 0))
+    for t in range(30):
+        for p in range(NPORT):
+            stim.beat(t, p, int(t % FRAME == 3), 0, random_object(rng, 0))
+    evs = events_at(stim, 30, 2)
+    fill_events(stim, evs, 0.6, 0)
+    model = model_run(stim)
+    assert min(model.sof) > 30, "lanes expected before the first frame"
+    lanes, evts = await drive_and_check(dut, stim, model)
+    assert lanes > 0 and evts == 2
+
 if __name__ == "__main__":
     sources = tqrun.read_filelist(tqrun.RTL / "tq_ingress.f")
     sources.append(str(tqrun.ROOT / "dv" / "sva" / "tq_ingress_chk.sv"))
