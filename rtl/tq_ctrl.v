@@ -2,26 +2,32 @@
 // tq_ctrl.v : frame, schedule, configuration and APB registers
 // =============================================================================
 `include "tq_defs.vh"
+`include "tq_cdf_defaults.vh"
 
-module tq_ctrl (
+module tq_ctrl #(
+    parameter APB_ADDR_W = 12,
+    parameter APB_DATA_W = 32,
+    parameter APB_PROT_W = 3,
+    parameter WORD_W     = 64
+) (
     input wire clk,
     input wire aresetn,
     input wire presetn,
 
     // APB4 slave
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [11:0] paddr,
-    input  wire [31:0] pwdata,
-    input  wire [ 3:0] pstrb,
+    input  wire                    psel,
+    input  wire                    penable,
+    input  wire                    pwrite,
+    input  wire [  APB_ADDR_W-1:0] paddr,
+    input  wire [  APB_DATA_W-1:0] pwdata,
+    input  wire [APB_DATA_W/8-1:0] pstrb,
     // protection is not checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 2:0] pprot,
+    input  wire [  APB_PROT_W-1:0] pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [31:0] prdata,
-    output wire        pready,
-    output wire        pslverr,
+    output wire [  APB_DATA_W-1:0] prdata,
+    output wire                    pready,
+    output wire                    pslverr,
 
     // status from the units
     input wire [         `TQ_NPORT-1:0] hdr_valid,
@@ -30,13 +36,13 @@ module tq_ctrl (
     input wire                          ing_evt_valid,
     input wire [         `TQ_TAG_W-1:0] ing_evt_tag,
     input wire                          ing_evt_link_err,
-    input wire [                   9:0] ing_evt_drop_trk,
-    input wire [                   9:0] ing_evt_drop_had,
-    input wire [                   9:0] ing_evt_drop_em,
-    input wire [                   9:0] ing_evt_drop_mu,
+    input wire [        `TQ_DROP_W-1:0] ing_evt_drop_trk,
+    input wire [        `TQ_DROP_W-1:0] ing_evt_drop_had,
+    input wire [        `TQ_DROP_W-1:0] ing_evt_drop_em,
+    input wire [        `TQ_DROP_W-1:0] ing_evt_drop_mu,
     input wire [         `TQ_NPORT-1:0] ing_stat_align_err,
     input wire [         `TQ_NPORT-1:0] ing_stat_proto_err,
-    input wire [                   3:0] ing_stat_oos,
+    input wire [         `TQ_OOS_W-1:0] ing_stat_oos,
     input wire                          vtx_frz_valid,
     input wire [         `TQ_TAG_W-1:0] vtx_frz_tag,
     input wire [          `TQ_Z0_W-1:0] vtx_frz_z0,
@@ -45,50 +51,49 @@ module tq_ctrl (
     input wire                          vtx_stat_unmatched,
     input wire                          vtx_stat_dup,
     input wire                          out_stat_valid,
-    input wire [                   5:0] out_stat_trunc,
+    input wire [       `TQ_TRUNC_W-1:0] out_stat_trunc,
 
     // datapath control
-    output wire                 dp_rst_n,
-    output wire [`TQ_CFG_W-1:0] cfg_bank0,
-    output wire [`TQ_CFG_W-1:0] cfg_bank1,
-    output wire                 ing_run,
-    output wire                 ing_hdr,
-    output wire [`TQ_TAG_W-1:0] ing_tag,
-    output wire [ `TQ_BX_W-1:0] ing_bx_exp,
-    output wire                 ing_orbit_exp,
-    output wire                 rb_rd,
-    output wire [          2:0] rb_rd_region,
-    output wire [`TQ_TAG_W-1:0] rb_rd_tag,
-    output wire                 link_start,
-    output wire [          2:0] link_region,
-    output wire [`TQ_TAG_W-1:0] link_tag,
-    output wire                 vtx_open,
-    output wire [`TQ_TAG_W-1:0] vtx_open_tag,
-    output wire [ `TQ_BX_W-1:0] vtx_open_bx,
-    output wire                 vtx_freeze,
-    output wire [`TQ_TAG_W-1:0] vtx_freeze_tag,
-    output wire                 vtx_start,
-    output wire [          2:0] vtx_region,
-    output wire [`TQ_TAG_W-1:0] vtx_tag,
-    output wire                 vtx_rel,
-    output wire [          2:0] vtx_rel_region,
-    output wire [`TQ_TAG_W-1:0] vtx_rel_tag,
-    output wire                 puppi_start,
-    output wire [          2:0] puppi_region,
-    output wire [`TQ_TAG_W-1:0] puppi_tag,
-    output wire                 out_start,
-    output wire [          2:0] out_region,
-    output wire [`TQ_TAG_W-1:0] out_tag,
-    output wire                 out_hdr_valid,
-    output wire [         63:0] out_hdr_word
+    output wire                    dp_rst_n,
+    output wire [   `TQ_CFG_W-1:0] cfg_bank0,
+    output wire [   `TQ_CFG_W-1:0] cfg_bank1,
+    output wire                    ing_run,
+    output wire                    ing_hdr,
+    output wire [   `TQ_TAG_W-1:0] ing_tag,
+    output wire [    `TQ_BX_W-1:0] ing_bx_exp,
+    output wire                    ing_orbit_exp,
+    output wire                    rb_rd,
+    output wire [`TQ_REGION_W-1:0] rb_rd_region,
+    output wire [   `TQ_TAG_W-1:0] rb_rd_tag,
+    output wire                    link_start,
+    output wire [`TQ_REGION_W-1:0] link_region,
+    output wire [   `TQ_TAG_W-1:0] link_tag,
+    output wire                    vtx_open,
+    output wire [   `TQ_TAG_W-1:0] vtx_open_tag,
+    output wire [    `TQ_BX_W-1:0] vtx_open_bx,
+    output wire                    vtx_freeze,
+    output wire [   `TQ_TAG_W-1:0] vtx_freeze_tag,
+    output wire                    vtx_start,
+    output wire [`TQ_REGION_W-1:0] vtx_region,
+    output wire [   `TQ_TAG_W-1:0] vtx_tag,
+    output wire                    vtx_rel,
+    output wire [`TQ_REGION_W-1:0] vtx_rel_region,
+    output wire [   `TQ_TAG_W-1:0] vtx_rel_tag,
+    output wire                    puppi_start,
+    output wire [`TQ_REGION_W-1:0] puppi_region,
+    output wire [   `TQ_TAG_W-1:0] puppi_tag,
+    output wire                    out_start,
+    output wire [`TQ_REGION_W-1:0] out_region,
+    output wire [   `TQ_TAG_W-1:0] out_tag,
+    output wire                    out_hdr_valid,
+    output wire [      WORD_W-1:0] out_hdr_word
 );
-
-  `include "tq_tables.vh"
 
   localparam STAT_N = 10 + 2 * `TQ_NPORT;
   localparam CNT_W = 32;
   localparam HIST = 4;
   localparam PHASE_W = 6;
+  localparam PORT_W = 3;
 
   // ===========================================================================
   // Configuration defaults
@@ -151,7 +156,7 @@ module tq_ctrl (
   // ===========================================================================
   wire [   `TQ_CFG_W-1:0] stage;
   wire                    commit;
-  wire [             2:0] ref_port;
+  wire [      PORT_W-1:0] ref_port;
   wire                    snapshot;
   wire                    epoch;
   wire                    aligned;
@@ -165,7 +170,10 @@ module tq_ctrl (
 
   tq_ctrl_regs #(
       .STAT_N(STAT_N),
-      .CNT_W (CNT_W)
+      .CNT_W (CNT_W),
+      .ADDR_W(APB_ADDR_W),
+      .DATA_W(APB_DATA_W),
+      .PORT_W(PORT_W)
   ) u_regs (
       .clk         (clk),
       .presetn     (presetn),
@@ -252,7 +260,8 @@ module tq_ctrl (
 
   tq_ctrl_frame #(
       .HIST   (HIST),
-      .PHASE_W(PHASE_W)
+      .PHASE_W(PHASE_W),
+      .PORT_W (PORT_W)
   ) u_frame (
       .clk            (clk),
       .rst_n          (dp_rst_n),
@@ -291,11 +300,11 @@ module tq_ctrl (
   // ===========================================================================
   // single-region strobes carry region 0
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [          2:0] freeze_region;
-  wire [          2:0] fetch_region;
+  wire [`TQ_REGION_W-1:0] freeze_region;
+  wire [`TQ_REGION_W-1:0] fetch_region;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire                 fetch;
-  wire [`TQ_TAG_W-1:0] fetch_tag;
+  wire                    fetch;
+  wire [   `TQ_TAG_W-1:0] fetch_tag;
 
   tq_ctrl_strobe #(
       .TIME   (`TQ_T_RB_RD),
@@ -429,7 +438,9 @@ module tq_ctrl (
   // ===========================================================================
   // Output header
   // ===========================================================================
-  tq_ctrl_hdr u_hdr (
+  tq_ctrl_hdr #(
+      .WORD_W(WORD_W)
+  ) u_hdr (
       .clk             (clk),
       .rst_n           (dp_rst_n),
       .hdr_now         (hdr_now),

@@ -5,11 +5,12 @@
 
 module tq_ctrl_frame #(
     parameter HIST    = 4,
-    parameter PHASE_W = 6
+    parameter PHASE_W = 6,
+    parameter PORT_W  = 3
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
-    input  wire [                   2:0] ref_port,
+    input  wire [            PORT_W-1:0] ref_port,
     input  wire [         `TQ_NPORT-1:0] hdr_valid,
     input  wire [         `TQ_NPORT-1:0] hdr_orbit,
     input  wire [`TQ_NPORT*`TQ_BX_W-1:0] hdr_bx,
@@ -26,9 +27,9 @@ module tq_ctrl_frame #(
     output wire                          aligned,
     output wire [       `TQ_EVNUM_W-1:0] event_count,
     output wire [       `TQ_EVNUM_W-1:0] orbit_count,
-    output reg  [           PHASE_W-1:0] phase_next,
-    output reg  [    HIST*`TQ_TAG_W-1:0] hist_next,
-    output reg  [              HIST-1:0] hist_valid_next
+    output wire [           PHASE_W-1:0] phase_next,
+    output wire [    HIST*`TQ_TAG_W-1:0] hist_next,
+    output wire [              HIST-1:0] hist_valid_next
 );
 
   localparam [PHASE_W-1:0] LAST_PHASE = `TQ_FRAME - 1;
@@ -107,41 +108,35 @@ module tq_ctrl_frame #(
   end
 
   always @(posedge clk) begin
-    hist_reg <= hist_next;
-    if (align_now) begin
-      bx_reg       <= ref_bx;
-      orbit_bx_reg <= ref_bx;
-    end else if (last) begin
-      bx_reg <= wrap ? orbit_bx_reg : bx_reg + BX_STEP;
+    if (!rst_n) begin
+      bx_reg       <= {`TQ_BX_W{1'b0}};
+      orbit_bx_reg <= {`TQ_BX_W{1'b0}};
+    end else begin
+      if (align_now) begin
+        bx_reg       <= ref_bx;
+        orbit_bx_reg <= ref_bx;
+      end else if (last) begin
+        bx_reg <= wrap ? orbit_bx_reg : bx_reg + BX_STEP;
+      end
     end
+  end
+
+  // tags are qualified by hist_valid_reg
+  always @(posedge clk) begin
+    hist_reg <= hist_next;
   end
 
   // ===========================================================================
   // Phase and event history
   // ===========================================================================
-  always @* begin
-    if (align_now) begin
-      phase_next = PHASE_ONE;
-    end else if (phase_reg == LAST_PHASE) begin
-      phase_next = {PHASE_W{1'b0}};
-    end else begin
-      phase_next = phase_reg + 1'b1;
-    end
+  assign phase_next      = align_now ? PHASE_ONE :
+                           (phase_reg == LAST_PHASE) ? {PHASE_W{1'b0}} : phase_reg + 1'b1;
+  assign hist_next = hdr_now ? {hist_reg[(HIST-1)*`TQ_TAG_W-1:0], tag_now} : hist_reg;
+  assign hist_valid_next = ~rst_n ? {HIST{1'b0}} :
+                           hdr_now ? {hist_valid_reg[HIST-2:0], 1'b1} : hist_valid_reg;
 
-    if (hdr_now) begin
-      hist_next       = {hist_reg[(HIST-1)*`TQ_TAG_W-1:0], tag_now};
-      hist_valid_next = {hist_valid_reg[HIST-2:0], 1'b1};
-    end else begin
-      hist_next       = hist_reg;
-      hist_valid_next = hist_valid_reg;
-    end
-    if (!rst_n) begin
-      hist_valid_next = {HIST{1'b0}};
-    end
-  end
-
-  assign run         = (aligned_reg | align_now) & rst_n;
-  assign aligned     = aligned_reg;
+  assign run = (aligned_reg | align_now) & rst_n;
+  assign aligned = aligned_reg;
   assign event_count = event_reg;
   assign orbit_count = orbit_count_reg;
 

@@ -6,7 +6,8 @@
 // Only the low event bits of a tag index the ring.
 module tq_ctrl_hdr #(
     parameter RING   = 4,
-    parameter RING_W = 2
+    parameter RING_W = 2,
+    parameter WORD_W = 64
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -22,10 +23,10 @@ module tq_ctrl_hdr #(
     input  wire [  `TQ_TAG_W-1:0] ing_evt_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                   ing_evt_link_err,
-    input  wire [            9:0] ing_evt_drop_trk,
-    input  wire [            9:0] ing_evt_drop_had,
-    input  wire [            9:0] ing_evt_drop_em,
-    input  wire [            9:0] ing_evt_drop_mu,
+    input  wire [ `TQ_DROP_W-1:0] ing_evt_drop_trk,
+    input  wire [ `TQ_DROP_W-1:0] ing_evt_drop_had,
+    input  wire [ `TQ_DROP_W-1:0] ing_evt_drop_em,
+    input  wire [ `TQ_DROP_W-1:0] ing_evt_drop_mu,
     input  wire                   vtx_frz_valid,
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [  `TQ_TAG_W-1:0] vtx_frz_tag,
@@ -37,10 +38,8 @@ module tq_ctrl_hdr #(
     input  wire [  `TQ_TAG_W-1:0] fetch_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                   out_hdr_valid,
-    output wire [           63:0] out_hdr_word
+    output wire [     WORD_W-1:0] out_hdr_word
 );
-
-  localparam WORD_W = 64;
 
   // ===========================================================================
   // Event ring

@@ -5,17 +5,20 @@
 
 module tq_ctrl_regs #(
     parameter STAT_N = 26,
-    parameter CNT_W  = 32
+    parameter CNT_W  = 32,
+    parameter ADDR_W = 12,
+    parameter DATA_W = 32,
+    parameter PORT_W = 3
 ) (
     input  wire                    clk,
     input  wire                    presetn,
     input  wire                    psel,
     input  wire                    penable,
     input  wire                    pwrite,
-    input  wire [            11:0] paddr,
-    input  wire [            31:0] pwdata,
-    input  wire [             3:0] pstrb,
-    output wire [            31:0] prdata,
+    input  wire [      ADDR_W-1:0] paddr,
+    input  wire [      DATA_W-1:0] pwdata,
+    input  wire [    DATA_W/8-1:0] pstrb,
+    output wire [      DATA_W-1:0] prdata,
     output wire                    pready,
     output wire                    pslverr,
     input  wire [   `TQ_CFG_W-1:0] cfg_default,
@@ -28,7 +31,7 @@ module tq_ctrl_regs #(
     input  wire [      STAT_N-1:0] sticky,
     output wire [   `TQ_CFG_W-1:0] stage,
     output wire                    commit,
-    output wire [             2:0] ref_port,
+    output wire [      PORT_W-1:0] ref_port,
     output wire                    resync,
     output wire                    clear_all,
     output wire [      STAT_N-1:0] count_clear,
@@ -38,9 +41,9 @@ module tq_ctrl_regs #(
   // ===========================================================================
   // Register map
   // ===========================================================================
-  localparam ADDR_W = 12;
-  localparam DATA_W = 32;
   localparam BYTES = DATA_W / 8;
+  localparam BYTE_W = 8;
+  localparam OFFSET_W = 2;
 
   localparam [ADDR_W-1:0] ADDR_ID = 12'h000;
   localparam [ADDR_W-1:0] ADDR_LATENCY = 12'h004;
@@ -80,7 +83,6 @@ module tq_ctrl_regs #(
   localparam CTRL_CLEAR = 2;
   localparam STATE_EPOCH = 0;
   localparam STATE_ALIGNED = 1;
-  localparam REF_W = 3;
   localparam PHI_W = `TQ_GPHI_W;
   localparam CONE_W = `TQ_CONE_W;
   localparam LINK_HAD_LSB = 0;
@@ -101,6 +103,23 @@ module tq_ctrl_regs #(
   localparam CDF_IDX_W = 5;
   localparam CNT_IDX_W = 5;
 
+  // single staging registers, one write select each
+  localparam ST_PHI_CTR = 0;
+  localparam ST_CONE_LINK = 1;
+  localparam ST_CONE_PUPPI = 2;
+  localparam ST_Z0_WIN = 3;
+  localparam ST_Z0_DEF = 4;
+  localparam ST_EM_THR = 5;
+  localparam ST_ETA_FWD = 6;
+  localparam ST_C_MED = 7;
+  localparam ST_C_IRMS = 8;
+  localparam ST_C_PTCUT = 9;
+  localparam ST_F_MED = 10;
+  localparam ST_F_IRMS = 11;
+  localparam ST_F_PTCUT = 12;
+  localparam ST_ORBIT_LEN = 13;
+  localparam ST_N = 14;
+
   // cone limits
   localparam SUM_W = 10;
   localparam [SUM_W-1:0] CONE_MAX = `TQ_MARGIN;
@@ -109,7 +128,7 @@ module tq_ctrl_regs #(
 
   reg  [`TQ_CFG_W-1:0] stage_reg;
   reg                  commit_reg;
-  reg  [    REF_W-1:0] ref_port_reg;
+  reg  [   PORT_W-1:0] ref_port_reg;
   reg                  resync_reg;
 
   // ===========================================================================
@@ -119,16 +138,16 @@ module tq_ctrl_regs #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [   ADDR_W-1:0] paddr_word = paddr;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [   ADDR_W-1:0] addr = {paddr_word[ADDR_W-1:2], 2'b00};
+  wire [   ADDR_W-1:0] addr = {paddr_word[ADDR_W-1:OFFSET_W], {OFFSET_W{1'b0}}};
   wire                 in_res = (addr >= ADDR_RES) & (addr < ADDR_RES_END);
   wire                 in_cdf = (addr >= ADDR_CDF) & (addr < ADDR_CDF_END);
   wire                 in_count = (addr >= ADDR_COUNT) & (addr < ADDR_COUNT_END);
 
   // Every table base is aligned to a power of two above its length, so the
   // entry index is a plain slice of the address.
-  wire [RES_IDX_W-1:0] res_index = addr[2+:RES_IDX_W];
-  wire [CDF_IDX_W-1:0] cdf_index = addr[2+:CDF_IDX_W];
-  wire [CNT_IDX_W-1:0] count_index = addr[2+:CNT_IDX_W];
+  wire [RES_IDX_W-1:0] res_index = addr[OFFSET_W+:RES_IDX_W];
+  wire [CDF_IDX_W-1:0] cdf_index = addr[OFFSET_W+:CDF_IDX_W];
+  wire [CNT_IDX_W-1:0] count_index = addr[OFFSET_W+:CNT_IDX_W];
 
   // ===========================================================================
   // Read image
@@ -153,9 +172,9 @@ module tq_ctrl_regs #(
         read_only = 1'b1;
       end
       ADDR_CTRL:     image[CTRL_COMMIT] = commit_reg;
-      ADDR_REF_PORT: image[REF_W-1:0] = ref_port_reg;
+      ADDR_REF_PORT: image[PORT_W-1:0] = ref_port_reg;
       ADDR_STATE: begin
-        image[STATE_EPOCH]   = epoch;
+        image[STATE_EPOCH]   = epoch ^ snapshot;
         image[STATE_ALIGNED] = aligned;
         read_only            = 1'b1;
       end
@@ -248,15 +267,17 @@ module tq_ctrl_regs #(
   // ===========================================================================
   wire [DATA_W-1:0] byte_mask;
   wire [DATA_W-1:0] merged;
+  wire [DATA_W-1:0] ones;
 
   genvar b;
   generate
     for (b = 0; b < BYTES; b = b + 1) begin : g_byte
-      assign byte_mask[b*8+:8] = {8{pstrb[b]}};
+      assign byte_mask[b*BYTE_W+:BYTE_W] = {BYTE_W{pstrb[b]}};
     end
   endgenerate
 
   assign merged = (image & ~byte_mask) | (pwdata & byte_mask);
+  assign ones   = pwdata & byte_mask;
 
   // cone radii as they would stand after the write
   wire to_link = addr == ADDR_CONE_LINK;
@@ -285,15 +306,61 @@ module tq_ctrl_regs #(
   wire refused = ((to_link | to_puppi) & ~cones_ok) | (to_olen & ~olen_ok);
 
   // ===========================================================================
+  // Write selects
+  // ===========================================================================
+  wire [ST_N-1:0] st_hit;
+  wire [`TQ_RES_N-1:0] res_hit;
+  wire [`TQ_CDF_N-1:0] cdf_hit;
+  wire [STAT_N-1:0] count_hit;
+  wire w1c = (addr == ADDR_ERR) | in_count;
+
+  assign st_hit[ST_PHI_CTR]    = addr == ADDR_PHI_CTR;
+  assign st_hit[ST_CONE_LINK]  = to_link;
+  assign st_hit[ST_CONE_PUPPI] = to_puppi;
+  assign st_hit[ST_Z0_WIN]     = addr == ADDR_Z0_WIN;
+  assign st_hit[ST_Z0_DEF]     = addr == ADDR_Z0_DEF;
+  assign st_hit[ST_EM_THR]     = addr == ADDR_EM_THR;
+  assign st_hit[ST_ETA_FWD]    = addr == ADDR_ETA_FWD;
+  assign st_hit[ST_C_MED]      = addr == ADDR_C_MED;
+  assign st_hit[ST_C_IRMS]     = addr == ADDR_C_IRMS;
+  assign st_hit[ST_C_PTCUT]    = addr == ADDR_C_PTCUT;
+  assign st_hit[ST_F_MED]      = addr == ADDR_F_MED;
+  assign st_hit[ST_F_IRMS]     = addr == ADDR_F_IRMS;
+  assign st_hit[ST_F_PTCUT]    = addr == ADDR_F_PTCUT;
+  assign st_hit[ST_ORBIT_LEN]  = to_olen;
+
+  genvar i;
+  generate
+    for (i = 0; i < `TQ_RES_N; i = i + 1) begin : g_res_hit
+      assign res_hit[i] = in_res & (res_index == i);
+    end
+    for (i = 0; i < `TQ_CDF_N; i = i + 1) begin : g_cdf_hit
+      assign cdf_hit[i] = in_cdf & (cdf_index == i);
+    end
+    for (i = 0; i < STAT_N; i = i + 1) begin : g_count_hit
+      assign count_hit[i] = in_count & (count_index == i);
+    end
+  endgenerate
+
+  // ===========================================================================
   // Access phase
   // ===========================================================================
-  // The first access cycle registers the decode and the data, the second
-  // completes.  Writes take effect at the end of the completing cycle.
-  reg ready_reg;
-  reg [DATA_W-1:0] data_reg;
-  reg error_reg;
-  reg staged_reg;
-  wire first = psel & penable & ~ready_reg;
+  // The first access cycle registers the data, the checks and a one-hot
+  // write select, so the completing cycle decodes nothing from the bus.
+  reg                  ready_reg;
+  reg                  write_reg;
+  reg  [   DATA_W-1:0] data_reg;
+  reg                  error_reg;
+  reg                  staged_reg;
+  reg  [     ST_N-1:0] st_sel_reg;
+  reg  [`TQ_RES_N-1:0] res_sel_reg;
+  reg  [`TQ_CDF_N-1:0] cdf_sel_reg;
+  reg  [   STAT_N-1:0] count_sel_reg;
+  reg                  ctrl_sel_reg;
+  reg                  ref_sel_reg;
+  reg                  err_sel_reg;
+  wire                 first = psel & penable & ~ready_reg;
+  wire                 count_write = pwrite & pstrb[0] & pwdata[0];
 
   always @(posedge clk) begin
     if (!presetn) begin
@@ -304,62 +371,100 @@ module tq_ctrl_regs #(
   end
 
   always @(posedge clk) begin
-    data_reg   <= pwrite ? merged : image;
-    error_reg  <= ~mapped | (pwrite & (read_only | refused));
-    staged_reg <= staged;
+    write_reg     <= pwrite;
+    data_reg      <= ~pwrite ? image : w1c ? ones : merged;
+    error_reg     <= ~mapped | (pwrite & (read_only | refused));
+    staged_reg    <= pwrite & staged;
+    st_sel_reg    <= {ST_N{pwrite}} & st_hit;
+    res_sel_reg   <= {`TQ_RES_N{pwrite}} & res_hit;
+    cdf_sel_reg   <= {`TQ_CDF_N{pwrite}} & cdf_hit;
+    count_sel_reg <= {STAT_N{count_write}} & count_hit;
+    ctrl_sel_reg  <= pwrite & pstrb[0] & (addr == ADDR_CTRL);
+    ref_sel_reg   <= pwrite & (addr == ADDR_REF_PORT);
+    err_sel_reg   <= pwrite & (addr == ADDR_ERR);
   end
 
   // COMMIT is looked at on the completing cycle, so a staging write after a
   // snapshot that cleared it goes through.
   wire done = ready_reg & presetn;
-  wire fail = error_reg | (pwrite & staged_reg & commit_reg);
-  wire write_ok = done & pwrite & ~fail;
+  wire fail = error_reg | (staged_reg & commit_reg);
+
+  // presetn is left out of the write enable because every register written
+  // below takes presetn as its own reset.
+  wire write_ok = ready_reg & ~fail;
 
   assign pready  = done;
   assign pslverr = done & fail;
-  assign prdata  = {DATA_W{done & ~pwrite}} & data_reg;
+  assign prdata  = {DATA_W{done & ~write_reg}} & data_reg;
 
   // ===========================================================================
   // Register writes
   // ===========================================================================
-  wire [STAT_N-1:0] ones = pwdata[STAT_N-1:0] & byte_mask[STAT_N-1:0];
-  wire to_ctrl = write_ok & (addr == ADDR_CTRL) & pstrb[0];
+  wire    [     ST_N-1:0] st_write = {ST_N{write_ok}} & st_sel_reg;
+  wire    [`TQ_RES_N-1:0] res_write = {`TQ_RES_N{write_ok}} & res_sel_reg;
+  wire    [`TQ_CDF_N-1:0] cdf_write = {`TQ_CDF_N{write_ok}} & cdf_sel_reg;
+  wire                    to_ctrl = write_ok & ctrl_sel_reg;
+  integer                 k;
 
   always @(posedge clk) begin
     if (!presetn) begin
       stage_reg <= cfg_default;
-    end else if (write_ok) begin
-      case (addr)
-        ADDR_PHI_CTR: stage_reg[`TQ_CFG_PHI_CTR] <= data_reg[PHI_W-1:0];
-        ADDR_CONE_LINK: begin
-          stage_reg[`TQ_CFG_R_HAD] <= data_reg[LINK_HAD_LSB+:CONE_W];
-          stage_reg[`TQ_CFG_R_EM]  <= data_reg[LINK_EM_LSB+:CONE_W];
-          stage_reg[`TQ_CFG_R_MU]  <= data_reg[LINK_MU_LSB+:CONE_W];
+    end else begin
+      if (st_write[ST_PHI_CTR]) begin
+        stage_reg[`TQ_CFG_PHI_CTR] <= data_reg[PHI_W-1:0];
+      end
+      if (st_write[ST_CONE_LINK]) begin
+        stage_reg[`TQ_CFG_R_HAD] <= data_reg[LINK_HAD_LSB+:CONE_W];
+        stage_reg[`TQ_CFG_R_EM]  <= data_reg[LINK_EM_LSB+:CONE_W];
+        stage_reg[`TQ_CFG_R_MU]  <= data_reg[LINK_MU_LSB+:CONE_W];
+      end
+      if (st_write[ST_CONE_PUPPI]) begin
+        stage_reg[`TQ_CFG_R_PMIN] <= data_reg[PUPPI_MIN_LSB+:CONE_W];
+        stage_reg[`TQ_CFG_R_PMAX] <= data_reg[PUPPI_MAX_LSB+:CONE_W];
+      end
+      if (st_write[ST_Z0_WIN]) begin
+        stage_reg[`TQ_CFG_Z0_WIN] <= data_reg[Z0_W-1:0];
+      end
+      if (st_write[ST_Z0_DEF]) begin
+        stage_reg[`TQ_CFG_Z0_DEF] <= data_reg[Z0_W-1:0];
+      end
+      if (st_write[ST_EM_THR]) begin
+        stage_reg[`TQ_CFG_EM_THR] <= data_reg[EM_THR_W-1:0];
+      end
+      if (st_write[ST_ETA_FWD]) begin
+        stage_reg[`TQ_CFG_ETA_FWD] <= data_reg[ETA_FWD_W-1:0];
+      end
+      if (st_write[ST_C_MED]) begin
+        stage_reg[`TQ_CFG_C_MED] <= data_reg[MED_W-1:0];
+      end
+      if (st_write[ST_C_IRMS]) begin
+        stage_reg[`TQ_CFG_C_IRMS] <= data_reg[IRMS_W-1:0];
+      end
+      if (st_write[ST_C_PTCUT]) begin
+        stage_reg[`TQ_CFG_C_PTCUT] <= data_reg[PTCUT_W-1:0];
+      end
+      if (st_write[ST_F_MED]) begin
+        stage_reg[`TQ_CFG_F_MED] <= data_reg[MED_W-1:0];
+      end
+      if (st_write[ST_F_IRMS]) begin
+        stage_reg[`TQ_CFG_F_IRMS] <= data_reg[IRMS_W-1:0];
+      end
+      if (st_write[ST_F_PTCUT]) begin
+        stage_reg[`TQ_CFG_F_PTCUT] <= data_reg[PTCUT_W-1:0];
+      end
+      if (st_write[ST_ORBIT_LEN]) begin
+        stage_reg[`TQ_CFG_ORBIT_LEN] <= data_reg[OLEN_W-1:0];
+      end
+      for (k = 0; k < `TQ_RES_N; k = k + 1) begin
+        if (res_write[k]) begin
+          stage_reg[`TQ_CFG_RES(k)] <= data_reg[RES_W-1:0];
         end
-        ADDR_CONE_PUPPI: begin
-          stage_reg[`TQ_CFG_R_PMIN] <= data_reg[PUPPI_MIN_LSB+:CONE_W];
-          stage_reg[`TQ_CFG_R_PMAX] <= data_reg[PUPPI_MAX_LSB+:CONE_W];
+      end
+      for (k = 0; k < `TQ_CDF_N; k = k + 1) begin
+        if (cdf_write[k]) begin
+          stage_reg[`TQ_CFG_CDF(k)] <= data_reg[CDF_W-1:0];
         end
-        ADDR_Z0_WIN: stage_reg[`TQ_CFG_Z0_WIN] <= data_reg[Z0_W-1:0];
-        ADDR_Z0_DEF: stage_reg[`TQ_CFG_Z0_DEF] <= data_reg[Z0_W-1:0];
-        ADDR_EM_THR: stage_reg[`TQ_CFG_EM_THR] <= data_reg[EM_THR_W-1:0];
-        ADDR_ETA_FWD: stage_reg[`TQ_CFG_ETA_FWD] <= data_reg[ETA_FWD_W-1:0];
-        ADDR_C_MED: stage_reg[`TQ_CFG_C_MED] <= data_reg[MED_W-1:0];
-        ADDR_C_IRMS: stage_reg[`TQ_CFG_C_IRMS] <= data_reg[IRMS_W-1:0];
-        ADDR_C_PTCUT: stage_reg[`TQ_CFG_C_PTCUT] <= data_reg[PTCUT_W-1:0];
-        ADDR_F_MED: stage_reg[`TQ_CFG_F_MED] <= data_reg[MED_W-1:0];
-        ADDR_F_IRMS: stage_reg[`TQ_CFG_F_IRMS] <= data_reg[IRMS_W-1:0];
-        ADDR_F_PTCUT: stage_reg[`TQ_CFG_F_PTCUT] <= data_reg[PTCUT_W-1:0];
-        ADDR_ORBIT_LEN: stage_reg[`TQ_CFG_ORBIT_LEN] <= data_reg[OLEN_W-1:0];
-        default: begin
-          if (in_res) begin
-            stage_reg[`TQ_CFG_RES(res_index)] <= data_reg[RES_W-1:0];
-          end
-          if (in_cdf) begin
-            stage_reg[`TQ_CFG_CDF(cdf_index)] <= data_reg[CDF_W-1:0];
-          end
-        end
-      endcase
+      end
     end
   end
 
@@ -368,33 +473,29 @@ module tq_ctrl_regs #(
   always @(posedge clk) begin
     if (!presetn) begin
       commit_reg   <= 1'b0;
-      ref_port_reg <= {REF_W{1'b0}};
+      ref_port_reg <= {PORT_W{1'b0}};
       resync_reg   <= 1'b0;
     end else begin
       if (to_ctrl) begin
-        commit_reg <= pwdata[CTRL_COMMIT];
+        commit_reg <= data_reg[CTRL_COMMIT];
       end else if (snapshot) begin
         commit_reg <= 1'b0;
       end
-      if (write_ok & (addr == ADDR_REF_PORT)) begin
-        ref_port_reg <= data_reg[REF_W-1:0];
+      if (write_ok & ref_sel_reg) begin
+        ref_port_reg <= data_reg[PORT_W-1:0];
       end
-      resync_reg <= to_ctrl & pwdata[CTRL_RESYNC];
+      resync_reg <= to_ctrl & data_reg[CTRL_RESYNC];
     end
   end
 
   // ===========================================================================
   // Status clears
   // ===========================================================================
-  genvar i;
-  generate
-    for (i = 0; i < STAT_N; i = i + 1) begin : g_clear
-      assign count_clear[i] = write_ok & in_count & (count_index == i) & ones[0];
-    end
-  endgenerate
-
-  assign sticky_clear = {STAT_N{write_ok & (addr == ADDR_ERR)}} & ones[STAT_N-1:0];
-  assign clear_all    = to_ctrl & pwdata[CTRL_CLEAR];
+  // An ERR write holds only the selected bytes of pwdata in data_reg, not the
+  // merged value.
+  assign count_clear  = {STAT_N{write_ok}} & count_sel_reg;
+  assign sticky_clear = {STAT_N{write_ok & err_sel_reg}} & data_reg[STAT_N-1:0];
+  assign clear_all    = to_ctrl & data_reg[CTRL_CLEAR];
 
   assign stage        = stage_reg;
   assign commit       = commit_reg;

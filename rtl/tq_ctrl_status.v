@@ -13,20 +13,20 @@ module tq_ctrl_status #(
     input  wire [      STAT_N-1:0] count_clear,
     input  wire [      STAT_N-1:0] sticky_clear,
     input  wire                    ing_evt_valid,
-    input  wire [             9:0] ing_evt_drop_trk,
-    input  wire [             9:0] ing_evt_drop_had,
-    input  wire [             9:0] ing_evt_drop_em,
-    input  wire [             9:0] ing_evt_drop_mu,
+    input  wire [  `TQ_DROP_W-1:0] ing_evt_drop_trk,
+    input  wire [  `TQ_DROP_W-1:0] ing_evt_drop_had,
+    input  wire [  `TQ_DROP_W-1:0] ing_evt_drop_em,
+    input  wire [  `TQ_DROP_W-1:0] ing_evt_drop_mu,
     input  wire [   `TQ_NPORT-1:0] ing_stat_align_err,
     input  wire [   `TQ_NPORT-1:0] ing_stat_proto_err,
-    input  wire [             3:0] ing_stat_oos,
+    input  wire [   `TQ_OOS_W-1:0] ing_stat_oos,
     input  wire                    vtx_frz_valid,
     input  wire                    vtx_frz_missing,
     input  wire                    vtx_stat_late,
     input  wire                    vtx_stat_unmatched,
     input  wire                    vtx_stat_dup,
     input  wire                    out_stat_valid,
-    input  wire [             5:0] out_stat_trunc,
+    input  wire [ `TQ_TRUNC_W-1:0] out_stat_trunc,
     output wire [STAT_N*CNT_W-1:0] counts,
     output wire [      STAT_N-1:0] sticky
 );
@@ -34,9 +34,9 @@ module tq_ctrl_status #(
   // ===========================================================================
   // Counter index
   // ===========================================================================
-  localparam DROP_W = 10;
-  localparam TRUNC_W = 6;
-  localparam OOS_W = 4;
+  localparam DROP_W = `TQ_DROP_W;
+  localparam TRUNC_W = `TQ_TRUNC_W;
+  localparam OOS_W = `TQ_OOS_W;
 
   localparam STAT_DROP_TRK = 0;
   localparam STAT_DROP_HAD = 1;

@@ -8,7 +8,7 @@ module tq_ctrl_strobe #(
     parameter REGIONS  = `TQ_NREG,
     parameter HIST     = 4,
     parameter PHASE_W  = 6,
-    parameter REGION_W = 3
+    parameter REGION_W = `TQ_REGION_W
 ) (
     input  wire                      clk,
     input  wire                      rst_n,
@@ -79,7 +79,7 @@ module tq_ctrl_strobe #(
     tag_reg    <= tag_next;
   end
 
-  // Masked by the reset so that nothing leaves on its first cycle.
+  // Kept low on the first reset cycle, because no unit may start on the edge that clears it.
   assign strobe = strobe_reg & rst_n;
   assign region = region_reg;
   assign tag    = tag_reg;

@@ -44,12 +44,6 @@
 `define TQ_PORT_EM1        6
 `define TQ_PORT_MU         7
 
-// object types
-`define TQ_TYPE_TRK        2'd0
-`define TQ_TYPE_HAD        2'd1
-`define TQ_TYPE_EM         2'd2
-`define TQ_TYPE_MU         2'd3
-
 // -----------------------------------------------------------------------------
 // Scalar widths
 // -----------------------------------------------------------------------------
@@ -113,7 +107,6 @@
 `define TQ_OUT_Z0          58:49
 
 // candidate identifiers
-`define TQ_ID_NULL         3'd0
 `define TQ_ID_CH_HAD       3'd1
 `define TQ_ID_ELECTRON     3'd2
 `define TQ_ID_MUON         3'd3
@@ -193,7 +186,6 @@
 `define TQ_T_LINK_IN       53
 `define TQ_T_VTX_LAST      72
 `define TQ_T_VTX_FREEZE    74
-`define TQ_T_VTX_FRZ_OUT   75
 `define TQ_T_VTX_IN        79
 `define TQ_T_VTX_REL       80
 `define TQ_T_PUPPI_IN      81
@@ -268,6 +260,5 @@
 `define TQ_ACC_FRAC        12
 `define TQ_ALPHA_W         12
 `define TQ_ALPHA_FRAC      6
-`define TQ_XCHI_W          8
 
 `endif

@@ -58,8 +58,8 @@ module tq_ingress (
     output wire [`TQ_NPORT*`TQ_BX_W-1:0] hdr_bx,
 
     // lanes to tq_regbuf
-    output reg                                         lane_sof,
-    output reg  [                       `TQ_TAG_W-1:0] lane_tag,
+    output wire                                        lane_sof,
+    output wire [                       `TQ_TAG_W-1:0] lane_tag,
     output wire [`TQ_NREG*`TQ_NTRK_LINK*`TQ_TRK_W-1:0] lane_trk,
     output wire [          `TQ_NREG*`TQ_NTRK_LINK-1:0] lane_trk_valid,
     output wire [ `TQ_NREG*`TQ_NHAD_LINK*`TQ_CL_W-1:0] lane_had,
@@ -70,16 +70,16 @@ module tq_ingress (
     output wire [           `TQ_NREG*`TQ_NMU_LINK-1:0] lane_mu_valid,
 
     // event and error status
-    output reg                  ing_evt_valid,
-    output reg  [`TQ_TAG_W-1:0] ing_evt_tag,
-    output reg                  ing_evt_link_err,
-    output reg  [          9:0] ing_evt_drop_trk,
-    output reg  [          9:0] ing_evt_drop_had,
-    output reg  [          9:0] ing_evt_drop_em,
-    output reg  [          9:0] ing_evt_drop_mu,
-    output wire [`TQ_NPORT-1:0] ing_stat_align_err,
-    output wire [`TQ_NPORT-1:0] ing_stat_proto_err,
-    output reg  [          3:0] ing_stat_oos
+    output wire                  ing_evt_valid,
+    output wire [ `TQ_TAG_W-1:0] ing_evt_tag,
+    output wire                  ing_evt_link_err,
+    output wire [`TQ_DROP_W-1:0] ing_evt_drop_trk,
+    output wire [`TQ_DROP_W-1:0] ing_evt_drop_had,
+    output wire [`TQ_DROP_W-1:0] ing_evt_drop_em,
+    output wire [`TQ_DROP_W-1:0] ing_evt_drop_mu,
+    output wire [ `TQ_NPORT-1:0] ing_stat_align_err,
+    output wire [ `TQ_NPORT-1:0] ing_stat_proto_err,
+    output wire [ `TQ_OOS_W-1:0] ing_stat_oos
 );
 
   localparam NPORT = `TQ_NPORT;
@@ -87,8 +87,8 @@ module tq_ingress (
   localparam [POS_W-1:0] POS_LAST = `TQ_FRAME - 1;
   // 47 object beats of 3 links into one region fit in 8 bits
   localparam ROUTED_W = 8;
-  localparam DROP_W = 10;
-  localparam OOS_W = 4;
+  localparam DROP_W = `TQ_DROP_W;
+  localparam OOS_W = `TQ_OOS_W;
   localparam [ROUTED_W-1:0] CAP_TRK = `TQ_NTRK;
   localparam [ROUTED_W-1:0] CAP_HAD = `TQ_NHAD;
   localparam [ROUTED_W-1:0] CAP_EM = `TQ_NEM;
@@ -245,26 +245,31 @@ module tq_ingress (
   reg                 stage2_sof_reg;
   reg                 stage2_eof_reg;
   reg [`TQ_TAG_W-1:0] stage2_tag_reg;
+  reg                 lane_sof_reg;
+  reg [`TQ_TAG_W-1:0] lane_tag_reg;
   reg                 lane_eof_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       stage2_sof_reg <= 1'b0;
       stage2_eof_reg <= 1'b0;
-      lane_sof       <= 1'b0;
+      lane_sof_reg   <= 1'b0;
       lane_eof_reg   <= 1'b0;
     end else begin
       stage2_sof_reg <= frame_start;
       stage2_eof_reg <= frame_last;
-      lane_sof       <= stage2_sof_reg;
+      lane_sof_reg   <= stage2_sof_reg;
       lane_eof_reg   <= stage2_eof_reg;
     end
   end
 
   always @(posedge clk) begin
     stage2_tag_reg <= stage1_tag;
-    lane_tag       <= stage2_tag_reg;
+    lane_tag_reg   <= stage2_tag_reg;
   end
+
+  assign lane_sof = lane_sof_reg;
+  assign lane_tag = lane_tag_reg;
 
   // ===========================================================================
   // Routing and lane sort
@@ -394,6 +399,7 @@ module tq_ingress (
   // Out-of-sector count
   // ===========================================================================
   reg     [OOS_W-1:0] oos_next;
+  reg     [OOS_W-1:0] oos_reg;
   integer             port;
 
   always @* begin
@@ -405,11 +411,13 @@ module tq_ingress (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ing_stat_oos <= {OOS_W{1'b0}};
+      oos_reg <= {OOS_W{1'b0}};
     end else begin
-      ing_stat_oos <= oos_next;
+      oos_reg <= oos_next;
     end
   end
+
+  assign ing_stat_oos = oos_reg;
 
   // ===========================================================================
   // Routed counts and link error per event
@@ -473,24 +481,40 @@ module tq_ingress (
   // ===========================================================================
   // Event status
   // ===========================================================================
+  reg                 evt_valid_reg;
+  reg [`TQ_TAG_W-1:0] evt_tag_reg;
+  reg                 evt_link_err_reg;
+  reg [   DROP_W-1:0] evt_drop_trk_reg;
+  reg [   DROP_W-1:0] evt_drop_had_reg;
+  reg [   DROP_W-1:0] evt_drop_em_reg;
+  reg [   DROP_W-1:0] evt_drop_mu_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      ing_evt_valid <= 1'b0;
+      evt_valid_reg <= 1'b0;
     end else begin
-      ing_evt_valid <= lane_eof_reg;
+      evt_valid_reg <= lane_eof_reg;
     end
   end
 
   always @(posedge clk) begin
     if (lane_eof_reg) begin
-      ing_evt_tag      <= lane_tag;
-      ing_evt_link_err <= link_err_reg;
-      ing_evt_drop_trk <= drops(routed_trk_reg, CAP_TRK);
-      ing_evt_drop_had <= drops(routed_had_reg, CAP_HAD);
-      ing_evt_drop_em  <= drops(routed_em_reg, CAP_EM);
-      ing_evt_drop_mu  <= drops(routed_mu_reg, CAP_MU);
+      evt_tag_reg      <= lane_tag_reg;
+      evt_link_err_reg <= link_err_reg;
+      evt_drop_trk_reg <= drops(routed_trk_reg, CAP_TRK);
+      evt_drop_had_reg <= drops(routed_had_reg, CAP_HAD);
+      evt_drop_em_reg  <= drops(routed_em_reg, CAP_EM);
+      evt_drop_mu_reg  <= drops(routed_mu_reg, CAP_MU);
     end
   end
+
+  assign ing_evt_valid    = evt_valid_reg;
+  assign ing_evt_tag      = evt_tag_reg;
+  assign ing_evt_link_err = evt_link_err_reg;
+  assign ing_evt_drop_trk = evt_drop_trk_reg;
+  assign ing_evt_drop_had = evt_drop_had_reg;
+  assign ing_evt_drop_em  = evt_drop_em_reg;
+  assign ing_evt_drop_mu  = evt_drop_mu_reg;
 
   // ===========================================================================
   // Count functions

@@ -22,17 +22,17 @@ module tq_ingress_port (
     output wire                   hdr_valid,
     output wire                   hdr_orbit,
     output wire [   `TQ_BX_W-1:0] hdr_bx,
-    output reg                    align_err,
-    output reg                    proto_err,
-    output reg                    obj_valid,
-    output reg  [   `TQ_PT_W-1:0] obj_pt,
-    output reg  [   `TQ_Z0_W-1:0] obj_z0,
-    output reg  [2*`TQ_LOC_W-1:0] obj_leta,
-    output reg  [3*`TQ_LOC_W-1:0] obj_lphi,
-    output reg  [            1:0] obj_eta_member,
-    output reg  [            2:0] obj_phi_member,
-    output reg  [            1:0] obj_eta_core,
-    output reg  [            2:0] obj_phi_core
+    output wire                   align_err,
+    output wire                   proto_err,
+    output wire                   obj_valid,
+    output wire [   `TQ_PT_W-1:0] obj_pt,
+    output wire [   `TQ_Z0_W-1:0] obj_z0,
+    output wire [2*`TQ_LOC_W-1:0] obj_leta,
+    output wire [3*`TQ_LOC_W-1:0] obj_lphi,
+    output wire [            1:0] obj_eta_member,
+    output wire [            2:0] obj_phi_member,
+    output wire [            1:0] obj_eta_core,
+    output wire [            2:0] obj_phi_core
 );
 
   // object fields are packed from bit 0
@@ -40,9 +40,10 @@ module tq_ingress_port (
   localparam ETA_X_W = `TQ_GETA_W + 1;
   localparam PHI_X_W = `TQ_GPHI_W + 1;
 
-  localparam [1:0] LINK_DROP = 2'd0;
-  localparam [1:0] LINK_OPEN = 2'd1;
-  localparam [1:0] LINK_CLOSED = 2'd2;
+  localparam LINK_W = 2;
+  localparam [LINK_W-1:0] LINK_DROP = 2'd0;
+  localparam [LINK_W-1:0] LINK_OPEN = 2'd1;
+  localparam [LINK_W-1:0] LINK_CLOSED = 2'd2;
 
   // ===========================================================================
   // Input register
@@ -73,12 +74,15 @@ module tq_ingress_port (
   // ===========================================================================
   // Framing
   // ===========================================================================
-  reg  [1:0] link_reg;
-  reg  [1:0] link_next;
-  reg        accept;
-  reg        proto_next;
-  reg        align_next;
-  wire       obj_beat;
+  reg  [LINK_W-1:0] link_reg;
+  reg  [LINK_W-1:0] link_next;
+  reg               accept;
+  reg               proto_next;
+  reg               align_next;
+  reg               align_err_reg;
+  reg               proto_err_reg;
+  reg               obj_valid_reg;
+  wire              obj_beat;
 
   assign obj_beat = in_valid_reg & ~in_user_reg;
 
@@ -117,17 +121,21 @@ module tq_ingress_port (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      link_reg  <= LINK_DROP;
-      align_err <= 1'b0;
-      proto_err <= 1'b0;
-      obj_valid <= 1'b0;
+      link_reg      <= LINK_DROP;
+      align_err_reg <= 1'b0;
+      proto_err_reg <= 1'b0;
+      obj_valid_reg <= 1'b0;
     end else begin
-      link_reg  <= link_next;
-      align_err <= align_next;
-      proto_err <= proto_next;
-      obj_valid <= accept;
+      link_reg      <= link_next;
+      align_err_reg <= align_next;
+      proto_err_reg <= proto_next;
+      obj_valid_reg <= accept;
     end
   end
+
+  assign align_err = align_err_reg;
+  assign proto_err = proto_err_reg;
+  assign obj_valid = obj_valid_reg;
 
   // ===========================================================================
   // Decode and region coordinates
@@ -144,16 +152,24 @@ module tq_ingress_port (
   localparam signed [PHI_X_W-1:0] PHI_HALF = `TQ_PHI_HALF;
   localparam signed [PHI_X_W-1:0] PHI_PERIOD = `TQ_PHI_PERIOD;
 
-  wire        [`TQ_GETA_W-1:0] eta_field;
-  wire        [`TQ_GPHI_W-1:0] phi_field;
-  wire signed [   ETA_X_W-1:0] eta;
-  wire signed [   PHI_X_W-1:0] phi_diff;
-  reg signed  [   PHI_X_W-1:0] phi_sector;
-  wire signed [   ETA_X_W-1:0] leta0;
-  wire signed [   ETA_X_W-1:0] leta1;
-  wire signed [   PHI_X_W-1:0] lphi0;
-  wire signed [   PHI_X_W-1:0] lphi1;
-  wire signed [   PHI_X_W-1:0] lphi2;
+  wire        [ `TQ_GETA_W-1:0] eta_field;
+  wire        [ `TQ_GPHI_W-1:0] phi_field;
+  wire signed [    ETA_X_W-1:0] eta;
+  wire signed [    PHI_X_W-1:0] phi_diff;
+  reg signed  [    PHI_X_W-1:0] phi_sector;
+  wire signed [    ETA_X_W-1:0] leta0;
+  wire signed [    ETA_X_W-1:0] leta1;
+  wire signed [    PHI_X_W-1:0] lphi0;
+  wire signed [    PHI_X_W-1:0] lphi1;
+  wire signed [    PHI_X_W-1:0] lphi2;
+  reg         [   `TQ_PT_W-1:0] obj_pt_reg;
+  reg         [   `TQ_Z0_W-1:0] obj_z0_reg;
+  reg         [2*`TQ_LOC_W-1:0] obj_leta_reg;
+  reg         [3*`TQ_LOC_W-1:0] obj_lphi_reg;
+  reg         [            1:0] obj_eta_member_reg;
+  reg         [            2:0] obj_phi_member_reg;
+  reg         [            1:0] obj_eta_core_reg;
+  reg         [            2:0] obj_phi_core_reg;
 
   assign eta_field = in_data_reg[`TQ_OBJ_ETA];
   assign phi_field = in_data_reg[`TQ_OBJ_PHI];
@@ -174,20 +190,29 @@ module tq_ingress_port (
   assign lphi2 = phi_sector - PHI_OFS2;
 
   always @(posedge clk) begin
-    obj_pt            <= in_data_reg[`TQ_OBJ_PT];
-    obj_z0            <= in_data_reg[`TQ_OBJ_Z0];
-    obj_leta          <= {leta1[`TQ_LOC_W-1:0], leta0[`TQ_LOC_W-1:0]};
-    obj_lphi          <= {lphi2[`TQ_LOC_W-1:0], lphi1[`TQ_LOC_W-1:0], lphi0[`TQ_LOC_W-1:0]};
-    obj_eta_member[0] <= (leta0 >= -ETA_EXT) && (leta0 < ETA_EXT);
-    obj_eta_member[1] <= (leta1 >= -ETA_EXT) && (leta1 < ETA_EXT);
-    obj_eta_core[0]   <= (leta0 >= -ETA_CORE) && (leta0 < ETA_CORE);
-    obj_eta_core[1]   <= (leta1 >= -ETA_CORE) && (leta1 < ETA_CORE);
-    obj_phi_member[0] <= (lphi0 >= -PHI_EXT) && (lphi0 < PHI_EXT);
-    obj_phi_member[1] <= (lphi1 >= -PHI_EXT) && (lphi1 < PHI_EXT);
-    obj_phi_member[2] <= (lphi2 >= -PHI_EXT) && (lphi2 < PHI_EXT);
-    obj_phi_core[0]   <= (lphi0 >= -PHI_CORE) && (lphi0 < PHI_CORE);
-    obj_phi_core[1]   <= (lphi1 >= -PHI_CORE) && (lphi1 < PHI_CORE);
-    obj_phi_core[2]   <= (lphi2 >= -PHI_CORE) && (lphi2 < PHI_CORE);
+    obj_pt_reg            <= in_data_reg[`TQ_OBJ_PT];
+    obj_z0_reg            <= in_data_reg[`TQ_OBJ_Z0];
+    obj_leta_reg          <= {leta1[`TQ_LOC_W-1:0], leta0[`TQ_LOC_W-1:0]};
+    obj_lphi_reg          <= {lphi2[`TQ_LOC_W-1:0], lphi1[`TQ_LOC_W-1:0], lphi0[`TQ_LOC_W-1:0]};
+    obj_eta_member_reg[0] <= (leta0 >= -ETA_EXT) && (leta0 < ETA_EXT);
+    obj_eta_member_reg[1] <= (leta1 >= -ETA_EXT) && (leta1 < ETA_EXT);
+    obj_eta_core_reg[0]   <= (leta0 >= -ETA_CORE) && (leta0 < ETA_CORE);
+    obj_eta_core_reg[1]   <= (leta1 >= -ETA_CORE) && (leta1 < ETA_CORE);
+    obj_phi_member_reg[0] <= (lphi0 >= -PHI_EXT) && (lphi0 < PHI_EXT);
+    obj_phi_member_reg[1] <= (lphi1 >= -PHI_EXT) && (lphi1 < PHI_EXT);
+    obj_phi_member_reg[2] <= (lphi2 >= -PHI_EXT) && (lphi2 < PHI_EXT);
+    obj_phi_core_reg[0]   <= (lphi0 >= -PHI_CORE) && (lphi0 < PHI_CORE);
+    obj_phi_core_reg[1]   <= (lphi1 >= -PHI_CORE) && (lphi1 < PHI_CORE);
+    obj_phi_core_reg[2]   <= (lphi2 >= -PHI_CORE) && (lphi2 < PHI_CORE);
   end
+
+  assign obj_pt         = obj_pt_reg;
+  assign obj_z0         = obj_z0_reg;
+  assign obj_leta       = obj_leta_reg;
+  assign obj_lphi       = obj_lphi_reg;
+  assign obj_eta_member = obj_eta_member_reg;
+  assign obj_phi_member = obj_phi_member_reg;
+  assign obj_eta_core   = obj_eta_core_reg;
+  assign obj_phi_core   = obj_phi_core_reg;
 
 endmodule

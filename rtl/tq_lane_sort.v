@@ -11,8 +11,8 @@ module tq_lane_sort #(
     input  wire                   rst_n,
     input  wire [LANES*WIDTH-1:0] item,
     input  wire [      LANES-1:0] item_valid,
-    output reg  [LANES*WIDTH-1:0] lane,
-    output reg  [      LANES-1:0] lane_valid
+    output wire [LANES*WIDTH-1:0] lane,
+    output wire [      LANES-1:0] lane_valid
 );
 
   // pT sits in the low bits of every record
@@ -48,6 +48,8 @@ module tq_lane_sort #(
   // ===========================================================================
   reg     [LANES*WIDTH-1:0] lane_next;
   reg     [      LANES-1:0] lane_valid_next;
+  reg     [LANES*WIDTH-1:0] lane_reg;
+  reg     [      LANES-1:0] lane_valid_reg;
   integer                   k;
   integer                   src;
 
@@ -66,14 +68,17 @@ module tq_lane_sort #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lane_valid <= {LANES{1'b0}};
+      lane_valid_reg <= {LANES{1'b0}};
     end else begin
-      lane_valid <= lane_valid_next;
+      lane_valid_reg <= lane_valid_next;
     end
   end
 
   always @(posedge clk) begin
-    lane <= lane_next;
+    lane_reg <= lane_next;
   end
+
+  assign lane       = lane_reg;
+  assign lane_valid = lane_valid_reg;
 
 endmodule

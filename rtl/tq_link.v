@@ -9,7 +9,7 @@ module tq_link (
     input  wire [    `TQ_CFG_W-1:0] cfg_bank0,
     input  wire [    `TQ_CFG_W-1:0] cfg_bank1,
     input  wire                     link_start,
-    input  wire [              2:0] link_region,
+    input  wire [ `TQ_REGION_W-1:0] link_region,
     input  wire [    `TQ_TAG_W-1:0] link_tag,
     input  wire [`TQ_TRK_BUS_W-1:0] rb_trk,
     input  wire [     `TQ_NTRK-1:0] rb_trk_valid,
@@ -20,13 +20,16 @@ module tq_link (
     input  wire [ `TQ_MU_BUS_W-1:0] rb_mu,
     input  wire [      `TQ_NMU-1:0] rb_mu_valid,
     output wire                     lk_valid,
-    output reg  [              2:0] lk_region,
-    output reg  [    `TQ_TAG_W-1:0] lk_tag,
-    output reg  [ `TQ_CH_BUS_W-1:0] lk_ch,
-    output reg  [ `TQ_NE_BUS_W-1:0] lk_ne
+    output wire [ `TQ_REGION_W-1:0] lk_region,
+    output wire [    `TQ_TAG_W-1:0] lk_tag,
+    output wire [ `TQ_CH_BUS_W-1:0] lk_ch,
+    output wire [ `TQ_NE_BUS_W-1:0] lk_ne
 );
 
   localparam CL_IDX_W = 4;
+  localparam PAIR_W = CL_IDX_W - 1;
+  localparam RES_IDX_W = 4;
+  localparam [RES_IDX_W-1:0] RES_IDX_MAX = {RES_IDX_W{1'b1}};
   localparam RES_W = `TQ_RES_N * `TQ_RES_EW;
   localparam SQ_W = `TQ_DR2_W - 1;
   localparam LATENCY = `TQ_T_VTX_IN - `TQ_T_LINK_IN;
@@ -44,15 +47,15 @@ module tq_link (
   // Region timing
   // ===========================================================================
   reg [LATENCY-1:0] age_reg;
-  reg [        2:0] pair_reg;
+  reg [ PAIR_W-1:0] pair_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       age_reg  <= {LATENCY{1'b0}};
-      pair_reg <= 3'd0;
+      pair_reg <= {PAIR_W{1'b0}};
     end else begin
       age_reg  <= {age_reg[LATENCY-2:0], link_start};
-      pair_reg <= link_start ? 3'd0 : pair_reg + 3'd1;
+      pair_reg <= link_start ? {PAIR_W{1'b0}} : pair_reg + 1'b1;
     end
   end
 
@@ -89,7 +92,7 @@ module tq_link (
   reg  [         SQ_W-1:0] cap_mu_cone_reg;
   reg  [        RES_W-1:0] cap_res_reg;
   reg  [     `TQ_PT_W-1:0] cap_em_thr_reg;
-  reg  [              2:0] cap_region_reg;
+  reg  [ `TQ_REGION_W-1:0] cap_region_reg;
   reg  [    `TQ_TAG_W-1:0] cap_tag_reg;
 
   always @(posedge clk) begin
@@ -177,13 +180,14 @@ module tq_link (
   reg  [`TQ_NTRK*`TQ_RES_EW-1:0] copy_trk_res_reg;
   reg  [              RES_W-1:0] copy_res_reg;
   reg  [           `TQ_PT_W-1:0] copy_em_thr_reg;
-  reg  [                    2:0] copy_region_reg;
+  reg  [       `TQ_REGION_W-1:0] copy_region_reg;
   reg  [          `TQ_TAG_W-1:0] copy_tag_reg;
 
   // resolution band at each track pT
   wire [`TQ_NTRK*`TQ_RES_EW-1:0] trk_res;
 
-  genvar t, c;
+  genvar t;
+  genvar c;
   generate
     for (t = 0; t < `TQ_NTRK; t = t + 1) begin : g_res
       // only some fields of the record are read here
@@ -191,7 +195,8 @@ module tq_link (
       wire [`TQ_TRK_W-1:0] rec = cap_trk_reg[t*`TQ_TRK_W+:`TQ_TRK_W];
       /* verilator lint_on UNUSEDSIGNAL */
       wire [ `TQ_PT_W-1:0] scaled = rec[`TQ_TRK_PT] >> `TQ_RES_IDX_SHIFT;
-      wire [          3:0] idx = (|scaled[`TQ_PT_W-1:4]) ? 4'd15 : scaled[3:0];
+      wire                 scaled_over = |scaled[`TQ_PT_W-1:RES_IDX_W];
+      wire [RES_IDX_W-1:0] idx = scaled_over ? RES_IDX_MAX : scaled[RES_IDX_W-1:0];
       assign trk_res[t*`TQ_RES_EW+:`TQ_RES_EW] = cap_res_reg[idx*`TQ_RES_EW+:`TQ_RES_EW];
     end
   endgenerate
@@ -238,6 +243,17 @@ module tq_link (
       .elec_reg     (elec_trk)
   );
 
+  // The undefined module below stops the build above 12 EM clusters. The sums
+  // load the electron flags before the match stream ends and hold the EM
+  // threshold for slots 0 to 5 only, so they need EM clusters in pairs 0 to 5.
+  localparam NEM_MAX = 12;
+
+  generate
+    if (`TQ_NEM > NEM_MAX) begin : g_nem_limit
+      tq_link_nem_above_12_unsupported u_nem_limit ();
+    end
+  endgenerate
+
   tq_link_sum #(
       .CL_IDX_W(CL_IDX_W)
   ) u_sum (
@@ -275,7 +291,7 @@ module tq_link (
   reg [     `TQ_NTRK-1:0] hold_elec_reg;
   reg [`TQ_HAD_BUS_W-1:0] hold_had_reg;
   reg [ `TQ_EM_BUS_W-1:0] hold_em_reg;
-  reg [              2:0] hold_region_reg;
+  reg [ `TQ_REGION_W-1:0] hold_region_reg;
   reg [    `TQ_TAG_W-1:0] hold_tag_reg;
 
   always @(posedge clk) begin
@@ -356,13 +372,23 @@ module tq_link (
     end
   endgenerate
 
+  reg [`TQ_REGION_W-1:0] lk_region_reg;
+  reg [   `TQ_TAG_W-1:0] lk_tag_reg;
+  reg [`TQ_CH_BUS_W-1:0] lk_ch_reg;
+  reg [`TQ_NE_BUS_W-1:0] lk_ne_reg;
+
   always @(posedge clk) begin
     if (out_load) begin
-      lk_region <= hold_region_reg;
-      lk_tag    <= hold_tag_reg;
-      lk_ch     <= ch_next;
-      lk_ne     <= ne_next;
+      lk_region_reg <= hold_region_reg;
+      lk_tag_reg    <= hold_tag_reg;
+      lk_ch_reg     <= ch_next;
+      lk_ne_reg     <= ne_next;
     end
   end
+
+  assign lk_region = lk_region_reg;
+  assign lk_tag    = lk_tag_reg;
+  assign lk_ch     = lk_ch_reg;
+  assign lk_ne     = lk_ne_reg;
 
 endmodule

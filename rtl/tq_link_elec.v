@@ -25,7 +25,8 @@ module tq_link_elec #(
   // ---------------------------------------------------------------------------
   wire [SLOTS*`TQ_PT_W-1:0] em_pt;
 
-  genvar e, t;
+  genvar e;
+  genvar t;
   generate
     for (e = 0; e < SLOTS; e = e + 1) begin : g_em
       if (e < `TQ_NEM) begin : g_real

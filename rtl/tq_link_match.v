@@ -15,12 +15,13 @@ module tq_link_match #(
     input  wire [              NCL-1:0] cl_valid,
     input  wire [        `TQ_DR2_W-2:0] cone_sq,
     input  wire                         stream_active,
-    input  wire [                  2:0] pair_index,
+    input  wire [         CL_IDX_W-2:0] pair_index,
     output wire [         `TQ_NTRK-1:0] best_valid,
     output wire [`TQ_NTRK*CL_IDX_W-1:0] best_idx
 );
 
   localparam LANES = 2;
+  localparam PAIR_W = CL_IDX_W - 1;
   localparam SLOTS = 1 << CL_IDX_W;
   localparam POS_W = 2 * `TQ_LOC_W;
 
@@ -51,8 +52,8 @@ module tq_link_match #(
   wire [LANES*POS_W-1:0] lane_pos = cl_pos[pair_index*LANES*POS_W+:LANES*POS_W];
   wire [      LANES-1:0] lane_ok = cl_ok[pair_index*LANES+:LANES] & {LANES{stream_active}};
 
-  reg  [            2:0] pair_d_reg;
-  reg  [            2:0] pair_q_reg;
+  reg  [     PAIR_W-1:0] pair_d_reg;
+  reg  [     PAIR_W-1:0] pair_q_reg;
   reg  [  `TQ_DR2_W-2:0] cone_d_reg;
 
   always @(posedge clk) begin
@@ -64,9 +65,10 @@ module tq_link_match #(
   // ---------------------------------------------------------------------------
   // Pair engines and best-match trackers
   // ---------------------------------------------------------------------------
-  wire first_pair = (pair_q_reg == 3'd0);
+  wire first_pair = (pair_q_reg == {PAIR_W{1'b0}});
 
-  genvar t, l;
+  genvar t;
+  genvar l;
   generate
     for (t = 0; t < `TQ_NTRK; t = t + 1) begin : g_trk
       // only some fields of the record are read here

@@ -42,7 +42,9 @@ module tq_link_muon (
     cone_d_reg <= cone_sq;
   end
 
-  genvar m, t, i;
+  genvar m;
+  genvar t;
+  genvar i;
   generate
     for (m = 0; m < `TQ_NMU; m = m + 1) begin : g_mu
       // only some fields of the record are read here

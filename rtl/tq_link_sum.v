@@ -36,6 +36,8 @@ module tq_link_sum #(
   localparam SUM_W = 20;
   localparam REM_W = SUM_W + 1;
   localparam PT_MAX = `TQ_PT_MAX;
+  localparam RES_IDX_W = 4;
+  localparam [RES_IDX_W-1:0] RES_IDX_MAX = {RES_IDX_W{1'b1}};
 
   // ---------------------------------------------------------------------------
   // Link roles per track
@@ -63,7 +65,9 @@ module tq_link_sum #(
 
   wire [         `TQ_NTRK-1:0] em_member = em_link_valid & ~muon_trk;
 
-  genvar t, c, l;
+  genvar t;
+  genvar c;
+  genvar l;
   generate
     for (t = 0; t < `TQ_NTRK; t = t + 1) begin : g_trk
       // only some fields of the record are read here
@@ -251,7 +255,8 @@ module tq_link_sum #(
       reg                   photon_ok_res_reg;
 
       wire [     SUM_W-1:0] res_idx_full = track_sum >> `TQ_RES_IDX_SHIFT;
-      wire [           3:0] res_idx = (|res_idx_full[SUM_W-1:4]) ? 4'd15 : res_idx_full[3:0];
+      wire                  res_idx_over = |res_idx_full[SUM_W-1:RES_IDX_W];
+      wire [ RES_IDX_W-1:0] res_idx = res_idx_over ? RES_IDX_MAX : res_idx_full[RES_IDX_W-1:0];
 
       always @(posedge clk) begin
         res_reg <= res_lut_reg[res_idx*`TQ_RES_EW+:`TQ_RES_EW];

@@ -4,12 +4,14 @@
 `include "tq_defs.vh"
 
 module tq_outsort_rank #(
-    parameter NCAND  = 49,
-    parameter NSLOT  = 18,
-    parameter NREF   = 7,
-    parameter KEY_W  = 14,
+    parameter NCAND = 49,
+    parameter NSLOT = 18,
+    parameter NLANE = 3,
+    parameter NREF = 7,
+    parameter KEY_W = 14,
     parameter DATA_W = 35,
-    parameter META_W = 4
+    parameter META_W = 4,
+    parameter GROUP_W = $clog2((NSLOT + NLANE - 1) / NLANE + 1)
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -18,13 +20,14 @@ module tq_outsort_rank #(
     input  wire [    NCAND*KEY_W-1:0] key_in,
     input  wire [   NCAND*DATA_W-1:0] data_in,
     input  wire [         META_W-1:0] meta_in,
+    input  wire [        GROUP_W-1:0] group,
     output wire                       done,
     output wire [          NCAND-1:0] elig_out,
     output wire [    NCAND*KEY_W-1:0] key_out,
     output wire [   NCAND*DATA_W-1:0] data_out,
     output wire [         META_W-1:0] meta_out,
-    output wire [    NSLOT*NCAND-1:0] slot_sel,
-    output wire [          NSLOT-1:0] slot_valid,
+    output wire [    NLANE*NCAND-1:0] lane_sel,
+    output wire [          NLANE-1:0] lane_valid,
     output wire [$clog2(NCAND+1)-1:0] trunc
 );
 
@@ -41,6 +44,7 @@ module tq_outsort_rank #(
   localparam [STEP_W-1:0] STEP_LAST = LAST_STEP[STEP_W-1:0];
   localparam [RANK_W-1:0] SLOT_COUNT = NSLOT[RANK_W-1:0];
   localparam [IDX_W-1:0] REF_COUNT = NREF[IDX_W-1:0];
+  localparam [RANK_W-1:0] LANE_COUNT = NLANE[RANK_W-1:0];
 
   // ===========================================================================
   // Region under compare
@@ -244,16 +248,22 @@ module tq_outsort_rank #(
   assign trunc    = trunc_reg;
 
   // ===========================================================================
-  // Slot select
+  // Slot select, one group of NLANE slots
   // ===========================================================================
+  wire [RANK_W-1:0] group_base;
+
+  assign group_base = {{(RANK_W - GROUP_W) {1'b0}}, group} * LANE_COUNT;
+
   genvar s;
   generate
-    for (s = 0; s < NSLOT; s = s + 1) begin : g_slot
-      localparam [RANK_W-1:0] SLOT = s[RANK_W-1:0];
+    for (s = 0; s < NLANE; s = s + 1) begin : g_lane
+      localparam [RANK_W-1:0] OFFSET = s[RANK_W-1:0];
+      wire [RANK_W-1:0] slot;
+      assign slot = group_base + OFFSET;
       for (a = 0; a < NCAND; a = a + 1) begin : g_hit
-        assign slot_sel[s*NCAND+a] = elig_out_reg[a] & (rank_reg[a*RANK_W+:RANK_W] == SLOT);
+        assign lane_sel[s*NCAND+a] = elig_out_reg[a] & (rank_reg[a*RANK_W+:RANK_W] == slot);
       end
-      assign slot_valid[s] = |slot_sel[s*NCAND+:NCAND];
+      assign lane_valid[s] = |lane_sel[s*NCAND+:NCAND];
     end
   endgenerate
 

@@ -9,12 +9,12 @@ module tq_puppi (
     input  wire [   `TQ_CFG_W-1:0] cfg_bank0,
     input  wire [   `TQ_CFG_W-1:0] cfg_bank1,
     input  wire                    puppi_start,
-    input  wire [             2:0] puppi_region,
+    input  wire [`TQ_REGION_W-1:0] puppi_region,
     input  wire [   `TQ_TAG_W-1:0] puppi_tag,
     input  wire [`TQ_CH_BUS_W-1:0] va_ch,
     input  wire [`TQ_NE_BUS_W-1:0] va_ne,
     output wire                    pp_valid,
-    output wire [             2:0] pp_region,
+    output wire [`TQ_REGION_W-1:0] pp_region,
     output wire [   `TQ_TAG_W-1:0] pp_tag,
     output wire [`TQ_CH_BUS_W-1:0] pp_ch,
     output wire [`TQ_NE_BUS_W-1:0] pp_ne
@@ -57,7 +57,7 @@ module tq_puppi (
   localparam ACC_W = `TQ_ACC_W;
   localparam CONE_W = `TQ_CONE_W;
   localparam RSQ_W = 2 * CONE_W;
-  localparam REGION_W = 3;
+  localparam REGION_W = `TQ_REGION_W;
   localparam ID_W = REGION_W + `TQ_TAG_W;
   localparam EXP_Q_W = 5;
   localparam MANT_W = 8;
@@ -215,7 +215,10 @@ module tq_puppi (
       // pT 0 gives no term
       assign lane_ok[ch_lane] = rec[`TQ_CH_VALID] & rec[`TQ_CH_VTX] & (|rec[`TQ_CH_PT]);
 
-      tq_puppi_pre u_pre (
+      tq_puppi_pre #(
+          .EXP_W (EXP_Q_W),
+          .MANT_W(MANT_W)
+      ) u_pre (
           .clk   (clk),
           .ch_pt (rec[`TQ_CH_PT]),
           .exp_q (lane_exp[ch_lane*EXP_Q_W+:EXP_Q_W]),
@@ -242,7 +245,10 @@ module tq_puppi (
         wire [CH_W-1:0] ch_rec = lane_rec[ch_lane*CH_W+:CH_W];
         /* verilator lint_on UNUSEDSIGNAL */
 
-        tq_puppi_pair u_pair (
+        tq_puppi_pair #(
+            .EXP_Q_W(EXP_Q_W),
+            .MANT_W (MANT_W)
+        ) u_pair (
             .clk     (clk),
             .ne_eta  (ne_rec[`TQ_NE_ETA]),
             .ne_phi  (ne_rec[`TQ_NE_PHI]),
@@ -300,7 +306,9 @@ module tq_puppi (
     for (fin_lane = 0; fin_lane < FIN_LANES; fin_lane = fin_lane + 1) begin : g_fin
       wire [FIN_ENTRY_W-1:0] fin_entry = fin_reg[fin_lane*FIN_ENTRY_W+:FIN_ENTRY_W];
 
-      tq_puppi_fin u_fin (
+      tq_puppi_fin #(
+          .IRMS_W(IRMS_W)
+      ) u_fin (
           .clk    (clk),
           .acc    (fin_entry[NE_W+:ACC_W]),
           .rec    (fin_entry[0+:NE_W]),

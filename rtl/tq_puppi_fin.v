@@ -3,23 +3,25 @@
 // =============================================================================
 `include "tq_defs.vh"
 
-module tq_puppi_fin (
+module tq_puppi_fin #(
+    parameter IRMS_W = 8
+) (
     input  wire                            clk,
     input  wire [           `TQ_ACC_W-1:0] acc,
     input  wire [            `TQ_NE_W-1:0] rec,
     input  wire                            row,
     input  wire [          `TQ_GETA_W-2:0] eta_fwd,
     input  wire [         `TQ_ALPHA_W-1:0] c_med,
-    input  wire [                     7:0] c_irms,
+    input  wire [              IRMS_W-1:0] c_irms,
     input  wire [            `TQ_PT_W-1:0] c_ptcut,
     input  wire [         `TQ_ALPHA_W-1:0] f_med,
-    input  wire [                     7:0] f_irms,
+    input  wire [              IRMS_W-1:0] f_irms,
     input  wire [            `TQ_PT_W-1:0] f_ptcut,
     input  wire [`TQ_CDF_N*`TQ_CDF_EW-1:0] cdf,
     output wire [            `TQ_NE_W-1:0] rec_out
 );
 
-  `include "tq_tables.vh"
+  `include "tq_log2_rom.vh"
 
   localparam ACC_W = `TQ_ACC_W;
   localparam EXP_W = 6;
@@ -27,7 +29,6 @@ module tq_puppi_fin (
   localparam LOG_W = 7;
   localparam ALPHA_W = `TQ_ALPHA_W;
   localparam DIFF_W = ALPHA_W + 1;
-  localparam IRMS_W = 8;
   localparam X_W = ALPHA_W + IRMS_W - `TQ_ALPHA_FRAC;
   localparam SEG_W = 4;
   localparam W_W = `TQ_W_W;

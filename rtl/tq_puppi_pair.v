@@ -3,7 +3,10 @@
 // =============================================================================
 `include "tq_defs.vh"
 
-module tq_puppi_pair (
+module tq_puppi_pair #(
+    parameter EXP_Q_W = 5,
+    parameter MANT_W  = 8
+) (
     input  wire                 clk,
     input  wire [`TQ_LOC_W-1:0] ne_eta,
     input  wire [`TQ_LOC_W-1:0] ne_phi,
@@ -13,17 +16,19 @@ module tq_puppi_pair (
     input  wire                 ch_ok,
     input  wire [`TQ_DR2_W-2:0] rmin_sq,
     input  wire [`TQ_DR2_W-2:0] rmax_sq,
-    input  wire [          4:0] exp_q,
-    input  wire [          7:0] mant_q,
+    input  wire [  EXP_Q_W-1:0] exp_q,
+    input  wire [   MANT_W-1:0] mant_q,
     output wire [`TQ_ACC_W-1:0] term
 );
 
-  `include "tq_tables.vh"
+  `include "tq_recip_rom.vh"
 
   localparam DELTA_W = `TQ_LOC_W + 1;
   localparam CLAMP_W = `TQ_CONE_W;
   localparam DR2_W = `TQ_DR2_W;
   localparam FRAC_W = 6;
+  localparam EXP_D_W = 4;
+  localparam RECIP_W = 8;
   localparam PROD_W = 16;
   // The term is P * 2^(exp_q - exp_d - 3). It is formed as a left shift by
   // exp_q - exp_d - 3 + SHIFT_BIAS and a right shift of SHIFT_BIAS, so one
@@ -73,19 +78,19 @@ module tq_puppi_pair (
   // ---------------------------------------------------------------------------
   // E3: cone test and dR2 exponent and fraction
   // ---------------------------------------------------------------------------
-  reg               in3_reg;
-  reg  [       3:0] exp_d3_reg;
-  reg  [FRAC_W-1:0] frac3_reg;
+  reg                in3_reg;
+  reg  [EXP_D_W-1:0] exp_d3_reg;
+  reg  [ FRAC_W-1:0] frac3_reg;
 
-  wire [       3:0] exp_d;
+  wire [EXP_D_W-1:0] exp_d;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [ DR2_W-1:0] norm_d;
+  wire [  DR2_W-1:0] norm_d;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire              in_cone;
+  wire               in_cone;
 
   tq_puppi_msb #(
       .WIDTH  (DR2_W),
-      .INDEX_W(4)
+      .INDEX_W(EXP_D_W)
   ) u_msb (
       .value(dr2_reg),
       .index(exp_d)
@@ -106,7 +111,7 @@ module tq_puppi_pair (
   // ---------------------------------------------------------------------------
   // E4: reciprocal ROM and shift
   // ---------------------------------------------------------------------------
-  reg [        7:0] recip4_reg;
+  reg [RECIP_W-1:0] recip4_reg;
   reg [SHIFT_W-1:0] shift4_reg;
   reg               in4_reg;
 

@@ -3,16 +3,17 @@
 // =============================================================================
 `include "tq_defs.vh"
 
-module tq_puppi_pre (
+module tq_puppi_pre #(
+    parameter EXP_W  = 5,
+    parameter MANT_W = 8
+) (
     input  wire                clk,
     input  wire [`TQ_PT_W-1:0] ch_pt,
-    output wire [         4:0] exp_q,
-    output wire [         7:0] mant_q
+    output wire [   EXP_W-1:0] exp_q,
+    output wire [  MANT_W-1:0] mant_q
 );
 
   localparam Q_W = 2 * `TQ_PT_W;
-  localparam EXP_W = 5;
-  localparam MANT_W = 8;
 
   reg  [   Q_W-1:0] q_reg;
   reg  [ EXP_W-1:0] exp_reg;

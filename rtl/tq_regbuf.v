@@ -17,22 +17,22 @@ module tq_regbuf (
     input  wire [  `TQ_NREG*`TQ_NMU_LINK*`TQ_CL_W-1:0] lane_mu,
     input  wire [           `TQ_NREG*`TQ_NMU_LINK-1:0] lane_mu_valid,
     input  wire                                        rb_rd,
-    input  wire [                                 2:0] rb_rd_region,
+    input  wire [                    `TQ_REGION_W-1:0] rb_rd_region,
     // checked against rb_tag by the bound checker only
     /* verilator lint_off UNUSEDSIGNAL */
     input  wire [                       `TQ_TAG_W-1:0] rb_rd_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    output reg                                         rb_valid,
-    output reg  [                                 2:0] rb_region,
-    output reg  [                       `TQ_TAG_W-1:0] rb_tag,
-    output reg  [                   `TQ_TRK_BUS_W-1:0] rb_trk,
-    output reg  [                        `TQ_NTRK-1:0] rb_trk_valid,
-    output reg  [                   `TQ_HAD_BUS_W-1:0] rb_had,
-    output reg  [                        `TQ_NHAD-1:0] rb_had_valid,
-    output reg  [                    `TQ_EM_BUS_W-1:0] rb_em,
-    output reg  [                         `TQ_NEM-1:0] rb_em_valid,
-    output reg  [                    `TQ_MU_BUS_W-1:0] rb_mu,
-    output reg  [                         `TQ_NMU-1:0] rb_mu_valid
+    output wire                                        rb_valid,
+    output wire [                    `TQ_REGION_W-1:0] rb_region,
+    output wire [                       `TQ_TAG_W-1:0] rb_tag,
+    output wire [                   `TQ_TRK_BUS_W-1:0] rb_trk,
+    output wire [                        `TQ_NTRK-1:0] rb_trk_valid,
+    output wire [                   `TQ_HAD_BUS_W-1:0] rb_had,
+    output wire [                        `TQ_NHAD-1:0] rb_had_valid,
+    output wire [                    `TQ_EM_BUS_W-1:0] rb_em,
+    output wire [                         `TQ_NEM-1:0] rb_em_valid,
+    output wire [                    `TQ_MU_BUS_W-1:0] rb_mu,
+    output wire [                         `TQ_NMU-1:0] rb_mu_valid
 );
 
   // ===========================================================================
@@ -155,7 +155,7 @@ module tq_regbuf (
 
   generate
     for (r = 0; r < `TQ_NREG; r = r + 1) begin : g_hit
-      localparam [2:0] INDEX = r;
+      localparam [`TQ_REGION_W-1:0] INDEX = r;
       assign region_hit[r] = (rb_rd_region == INDEX);
     end
   endgenerate
@@ -175,33 +175,57 @@ module tq_regbuf (
     end
   end
 
+  reg                     rb_valid_reg;
+  reg [ `TQ_REGION_W-1:0] rb_region_reg;
+  reg [    `TQ_TAG_W-1:0] rb_tag_reg;
+  reg [`TQ_TRK_BUS_W-1:0] rb_trk_reg;
+  reg [     `TQ_NTRK-1:0] rb_trk_valid_reg;
+  reg [`TQ_HAD_BUS_W-1:0] rb_had_reg;
+  reg [     `TQ_NHAD-1:0] rb_had_valid_reg;
+  reg [ `TQ_EM_BUS_W-1:0] rb_em_reg;
+  reg [      `TQ_NEM-1:0] rb_em_valid_reg;
+  reg [ `TQ_MU_BUS_W-1:0] rb_mu_reg;
+  reg [      `TQ_NMU-1:0] rb_mu_valid_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      rb_valid     <= 1'b0;
-      rb_trk_valid <= {`TQ_NTRK{1'b0}};
-      rb_had_valid <= {`TQ_NHAD{1'b0}};
-      rb_em_valid  <= {`TQ_NEM{1'b0}};
-      rb_mu_valid  <= {`TQ_NMU{1'b0}};
+      rb_valid_reg     <= 1'b0;
+      rb_trk_valid_reg <= {`TQ_NTRK{1'b0}};
+      rb_had_valid_reg <= {`TQ_NHAD{1'b0}};
+      rb_em_valid_reg  <= {`TQ_NEM{1'b0}};
+      rb_mu_valid_reg  <= {`TQ_NMU{1'b0}};
     end else begin
-      rb_valid <= rb_rd;
+      rb_valid_reg <= rb_rd;
       if (rb_rd) begin
-        rb_trk_valid <= region_valid[TRK_V_LO+:`TQ_NTRK];
-        rb_had_valid <= region_valid[HAD_V_LO+:`TQ_NHAD];
-        rb_em_valid  <= region_valid[EM_V_LO+:`TQ_NEM];
-        rb_mu_valid  <= region_valid[MU_V_LO+:`TQ_NMU];
+        rb_trk_valid_reg <= region_valid[TRK_V_LO+:`TQ_NTRK];
+        rb_had_valid_reg <= region_valid[HAD_V_LO+:`TQ_NHAD];
+        rb_em_valid_reg  <= region_valid[EM_V_LO+:`TQ_NEM];
+        rb_mu_valid_reg  <= region_valid[MU_V_LO+:`TQ_NMU];
       end
     end
   end
 
   always @(posedge clk) begin
     if (rb_rd) begin
-      rb_region <= rb_rd_region;
-      rb_tag    <= bank_tag_reg;
-      rb_trk    <= region_data[TRK_LO+:`TQ_TRK_BUS_W];
-      rb_had    <= region_data[HAD_LO+:`TQ_HAD_BUS_W];
-      rb_em     <= region_data[EM_LO+:`TQ_EM_BUS_W];
-      rb_mu     <= region_data[MU_LO+:`TQ_MU_BUS_W];
+      rb_region_reg <= rb_rd_region;
+      rb_tag_reg    <= bank_tag_reg;
+      rb_trk_reg    <= region_data[TRK_LO+:`TQ_TRK_BUS_W];
+      rb_had_reg    <= region_data[HAD_LO+:`TQ_HAD_BUS_W];
+      rb_em_reg     <= region_data[EM_LO+:`TQ_EM_BUS_W];
+      rb_mu_reg     <= region_data[MU_LO+:`TQ_MU_BUS_W];
     end
   end
+
+  assign rb_valid     = rb_valid_reg;
+  assign rb_region    = rb_region_reg;
+  assign rb_tag       = rb_tag_reg;
+  assign rb_trk       = rb_trk_reg;
+  assign rb_trk_valid = rb_trk_valid_reg;
+  assign rb_had       = rb_had_reg;
+  assign rb_had_valid = rb_had_valid_reg;
+  assign rb_em        = rb_em_reg;
+  assign rb_em_valid  = rb_em_valid_reg;
+  assign rb_mu        = rb_mu_reg;
+  assign rb_mu_valid  = rb_mu_valid_reg;
 
 endmodule

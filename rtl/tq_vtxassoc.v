@@ -24,19 +24,19 @@ module tq_vtxassoc (
     input  wire                    vtx_freeze,
     input  wire [   `TQ_TAG_W-1:0] vtx_freeze_tag,
     input  wire                    vtx_start,
-    input  wire [             2:0] vtx_region,
+    input  wire [`TQ_REGION_W-1:0] vtx_region,
     input  wire [   `TQ_TAG_W-1:0] vtx_tag,
     input  wire                    vtx_rel,
     // the released region and event number are compared with the buffer by
     // the bound checker only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [             2:0] vtx_rel_region,
+    input  wire [`TQ_REGION_W-1:0] vtx_rel_region,
     input  wire [   `TQ_TAG_W-1:0] vtx_rel_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`TQ_CH_BUS_W-1:0] lk_ch,
     input  wire [`TQ_NE_BUS_W-1:0] lk_ne,
     output wire                    va_valid,
-    output wire [             2:0] va_region,
+    output wire [`TQ_REGION_W-1:0] va_region,
     output wire [   `TQ_TAG_W-1:0] va_tag,
     output wire [   `TQ_TAG_W-1:0] va_vtx_tag,
     output wire [    `TQ_Z0_W-1:0] va_z0,
@@ -276,7 +276,7 @@ module tq_vtxassoc (
   // TQ_T_VTX_REL - TQ_T_VTX_IN cycles, fewer than a region period.
   reg [`TQ_CH_BUS_W-1:0] buf_ch_reg;
   reg [`TQ_NE_BUS_W-1:0] buf_ne_reg;
-  reg [             2:0] buf_region_reg;
+  reg [`TQ_REGION_W-1:0] buf_region_reg;
   reg [   `TQ_TAG_W-1:0] buf_tag_reg;
 
   always @(posedge clk) begin
@@ -329,7 +329,7 @@ module tq_vtxassoc (
   endgenerate
 
   reg                    va_valid_reg;
-  reg [             2:0] va_region_reg;
+  reg [`TQ_REGION_W-1:0] va_region_reg;
   reg [   `TQ_TAG_W-1:0] va_tag_reg;
   reg [   `TQ_TAG_W-1:0] va_vtx_tag_reg;
   reg [    `TQ_Z0_W-1:0] va_z0_reg;

@@ -3,27 +3,29 @@
 // =============================================================================
 `include "tq_defs.vh"
 
-module tq_vtxassoc_chk (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 vtx_freeze,
-    input logic                 vtx_start,
-    input logic [          2:0] vtx_region,
-    input logic [`TQ_TAG_W-1:0] vtx_tag,
-    input logic                 vtx_rel,
-    input logic [          2:0] vtx_rel_region,
-    input logic [`TQ_TAG_W-1:0] vtx_rel_tag,
-    input logic                 va_valid,
-    input logic [`TQ_TAG_W-1:0] va_tag,
-    input logic [`TQ_TAG_W-1:0] va_vtx_tag,
-    input logic                 vtx_frz_valid,
-    input logic                 vtx_stat_late,
-    input logic                 vtx_stat_unmatched,
-    input logic                 vtx_stat_dup,
-    input logic [          1:0] opening,
-    input logic [          1:0] store,
-    input logic [          1:0] freezing,
-    input logic [          1:0] tab_valid_reg
+module tq_vtxassoc_chk #(
+    parameter NSLOT = 2
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    vtx_freeze,
+    input logic                    vtx_start,
+    input logic [`TQ_REGION_W-1:0] vtx_region,
+    input logic [   `TQ_TAG_W-1:0] vtx_tag,
+    input logic                    vtx_rel,
+    input logic [`TQ_REGION_W-1:0] vtx_rel_region,
+    input logic [   `TQ_TAG_W-1:0] vtx_rel_tag,
+    input logic                    va_valid,
+    input logic [   `TQ_TAG_W-1:0] va_tag,
+    input logic [   `TQ_TAG_W-1:0] va_vtx_tag,
+    input logic                    vtx_frz_valid,
+    input logic                    vtx_stat_late,
+    input logic                    vtx_stat_unmatched,
+    input logic                    vtx_stat_dup,
+    input logic [       NSLOT-1:0] opening,
+    input logic [       NSLOT-1:0] store,
+    input logic [       NSLOT-1:0] freezing,
+    input logic [       NSLOT-1:0] tab_valid_reg
 );
 
   localparam int HOLD = `TQ_T_VTX_REL - `TQ_T_VTX_IN;
@@ -35,18 +37,18 @@ module tq_vtxassoc_chk (
     assert (`TQ_T_VTX_FREEZE > `TQ_T_VTX_LAST + 1);
   end
 
-  logic [VA_LAT-1:0] start_hist;
+  logic [VA_LAT-1:0] start_hist_reg;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) start_hist <= '0;
-    else start_hist <= {start_hist[VA_LAT-2:0], vtx_start};
+    if (!rst_n) start_hist_reg <= '0;
+    else start_hist_reg <= {start_hist_reg[VA_LAT-2:0], vtx_start};
   end
 
   // -------------------------------------------------------------------------
   // Region path
   // -------------------------------------------------------------------------
   a_va_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) va_valid == start_hist[VA_LAT-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) va_valid == start_hist_reg[VA_LAT-1]);
 
   a_release_matches_start :
   assert property (@(posedge clk) disable iff (!rst_n) vtx_rel |-> $past(
@@ -70,7 +72,7 @@ module tq_vtxassoc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) vtx_frz_valid == $past(vtx_freeze));
 
   a_no_store_on_freeze :
-  assert property (@(posedge clk) disable iff (!rst_n) (store & freezing) == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n) (store & freezing) == '0);
 
   a_one_store :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(store));
@@ -81,7 +83,7 @@ module tq_vtxassoc_chk (
   ));
 
   a_open_freeze_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) (opening & freezing) == 2'b00);
+  assert property (@(posedge clk) disable iff (!rst_n) (opening & freezing) == '0);
 
 endmodule
 

@@ -32,7 +32,7 @@ setundef -anyseq
 
 [files]
 ../../../rtl/tq_defs.vh
-../../../rtl/tq_tables.vh
+../../../rtl/tq_cdf_defaults.vh
 ../../../rtl/tq_ctrl_count.v
 ../../../rtl/tq_ctrl_status.v
 ../../../rtl/tq_ctrl_strobe.v

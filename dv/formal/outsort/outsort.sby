@@ -1,5 +1,5 @@
 # =============================================================================
-# outsort.sby : ranking core proof at 5 candidates and 3 slots
+# outsort.sby : ranking core proof at 5 candidates, 3 and 4 slots
 # =============================================================================
 # k-induction, so the result is unbounded.  The depth below is the induction
 # length, longer than the 5-cycle start-to-done latency.

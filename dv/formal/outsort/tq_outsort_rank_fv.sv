@@ -2,12 +2,16 @@
 // tq_outsort_rank_fv.sv : formal harness for the ranking core
 // =============================================================================
 module tq_outsort_rank_fv #(
-    parameter int NCAND  = 5,
-    parameter int NSLOT  = 3,
-    parameter int NREF   = 2,
-    parameter int KEY_W  = 2,
+    parameter int NCAND = 5,
+    parameter int NSLOT = 3,
+    parameter int NREF = 2,
+    parameter int KEY_W = 2,
     parameter int DATA_W = 1,
-    parameter int META_W = 1
+    parameter int META_W = 1,
+    // second core, two lanes a cycle over four slots
+    parameter int NSLOT2 = 4,
+    parameter int NLANE2 = 2,
+    parameter int GROUP2_W = $clog2(NSLOT2 / NLANE2 + 1)
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -15,12 +19,14 @@ module tq_outsort_rank_fv #(
     input logic [       NCAND-1:0] elig_in,
     input logic [ NCAND*KEY_W-1:0] key_in,
     input logic [NCAND*DATA_W-1:0] data_in,
-    input logic [      META_W-1:0] meta_in
+    input logic [      META_W-1:0] meta_in,
+    input logic [    GROUP2_W-1:0] group2
 );
 
   localparam int NSTEP = (NCAND + NREF - 1) / NREF;
   localparam int LAT = NSTEP + 2;
   localparam int CNT_W = $clog2(NCAND + 1);
+  localparam int NGROUP2 = NSLOT2 / NLANE2;
 
   logic                    done;
   logic [       NCAND-1:0] elig_out;
@@ -31,9 +37,11 @@ module tq_outsort_rank_fv #(
   logic [       NSLOT-1:0] slot_valid;
   logic [       CNT_W-1:0] trunc;
 
+  // Every slot in one group, so slot_sel is the whole slot matrix.
   tq_outsort_rank #(
       .NCAND (NCAND),
       .NSLOT (NSLOT),
+      .NLANE (NSLOT),
       .NREF  (NREF),
       .KEY_W (KEY_W),
       .DATA_W(DATA_W),
@@ -46,14 +54,48 @@ module tq_outsort_rank_fv #(
       .key_in    (key_in),
       .data_in   (data_in),
       .meta_in   (meta_in),
+      .group     ('0),
       .done      (done),
       .elig_out  (elig_out),
       .key_out   (key_out),
       .data_out  (data_out),
       .meta_out  (meta_out),
-      .slot_sel  (slot_sel),
-      .slot_valid(slot_valid),
+      .lane_sel  (slot_sel),
+      .lane_valid(slot_valid),
       .trunc     (trunc)
+  );
+
+  // Several groups, one picked by a free input on every cycle.
+  logic                    done2;
+  logic [NLANE2*NCAND-1:0] lane_sel2;
+  logic [      NLANE2-1:0] lane_valid2;
+
+  tq_outsort_rank #(
+      .NCAND  (NCAND),
+      .NSLOT  (NSLOT2),
+      .NLANE  (NLANE2),
+      .NREF   (NREF),
+      .KEY_W  (KEY_W),
+      .DATA_W (DATA_W),
+      .META_W (META_W),
+      .GROUP_W(GROUP2_W)
+  ) dut_group (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (start),
+      .elig_in   (elig_in),
+      .key_in    (key_in),
+      .data_in   (data_in),
+      .meta_in   (meta_in),
+      .group     (group2),
+      .done      (done2),
+      .elig_out  (),
+      .key_out   (),
+      .data_out  (),
+      .meta_out  (),
+      .lane_sel  (lane_sel2),
+      .lane_valid(lane_valid2),
+      .trunc     ()
   );
 
   // ===========================================================================
@@ -73,6 +115,7 @@ module tq_outsort_rank_fv #(
   always_comb begin
     if (init) assume (!rst_n);
     if (rst_n && int'(gap) <= NSTEP) assume (!start);
+    assume (int'(group2) < NGROUP2);
   end
 
   // ===========================================================================
@@ -164,12 +207,28 @@ module tq_outsort_rank_fv #(
     end
   end
 
+  // lanes of the picked group
+  always_comb begin
+    if (!init) begin
+      assert (done2 == done);
+      if (done2) begin
+        for (int i = 0; i < NLANE2; i++) begin
+          for (int a = 0; a < NCAND; a++)
+          assert (lane_sel2[i*NCAND+a] ==
+                  (exp_elig[a] && int'(exp_rank[a]) == int'(group2) * NLANE2 + i));
+          assert (lane_valid2[i] == (int'(group2) * NLANE2 + i < int'(exp_count)));
+        end
+      end
+    end
+  end
+
   // reachability of the interesting cases
   always_comb begin
     if (!init) begin
       cover (done && trunc != 0);
       cover (done && slot_valid[NSLOT-1] && slot_key[0] == slot_key[NSLOT-1]);
       cover (done && hist_start[LAT-1] && $countones(exp_elig) == 1);
+      cover (done2 && int'(group2) == NGROUP2 - 1 && lane_valid2[NLANE2-1]);
     end
   end
 

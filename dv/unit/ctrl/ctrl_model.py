@@ -38,7 +38,10 @@ def _literal(text):
 
 def read_defines():
     values, ranges = {}, {}
-    for path in (tqrun.RTL / "tq_defs.vh", tqrun.RTL / "tq_tables.vh"):
+    for path in (tqrun.RTL / "tq_defs.vh", tqrun.RTL / "tq_cdf_defaults.vh",
+                 tqrun.RTL / "tq_cdf_defaults.vh"):
+        if not path.exists():
+            continue
         for name, body in re.findall(r"^`define\s+(TQ_\w+)\s+(.*?)\s*$", path.read_text(), re.M):
             m = re.fullmatch(r"(\d+):(\d+)", body)
             if m:
@@ -214,7 +217,8 @@ class CtrlModel:
         if name == "REF_PORT":
             return True, False, False, self.ref_port
         if name == "STATE":
-            return True, True, False, self.epoch | (int(self.aligned) << 1)
+            epoch = newest.epoch if newest else self.epoch
+            return True, True, False, epoch | (int(self.aligned) << 1)
         if name == "EVENT":
             return True, True, False, newest.evnum if newest else 0
         if name == "ORBIT":

@@ -581,6 +581,37 @@ async def test_snapshot_epoch(dut):
 
 
 @cocotb.test()
+async def test_state_on_snapshot_cycle(dut):
+    """STATE and EVENT read with the snapshot cycle as first access cycle."""
+    h = await start(dut, 19)
+    await commit_orbit_len(h, 4)
+    h.source = HeaderSource(h.cycle + 4, 4, 0, 0)
+    await h.cycles(2 * FRAME)
+    old = h.model.epoch
+    await h.apb.write(REG["CTRL"], 1)
+    snap = next_orbit_start(h, h.cycle + 20)
+    last_cycle, last_tag, *_ = h.hdrs[-1]
+    number = (last_tag & 0xFF) + (snap - last_cycle) // FRAME
+
+    # first access cycles 4 before the snapshot and on it
+    h.script_apb(snap - 3, False, REG["STATE"])
+    h.script_apb(snap + 1, False, REG["STATE"])
+    await h.until(snap + 3)
+    assert h.result(snap - 3) == (0, old | 2)
+    assert h.result(snap + 1) == (0, (1 - old) | 2), "STATE behind the snapshot event"
+
+    # EVENT and STATE on the first cycle of the next event, without a snapshot
+    following = snap + FRAME
+    h.script_apb(following + 1, False, REG["EVENT"])
+    h.script_apb(following + 5, False, REG["STATE"])
+    await h.until(following + 7)
+    assert h.result(following + 1) == (0, number + 1)
+    assert h.result(following + 5) == (0, (1 - old) | 2)
+    await h.cycles(FRAME)
+    h.finish(min_events=4)
+
+
+@cocotb.test()
 async def test_rewrite_without_commit(dut):
     """A table rewritten across orbit starts changes nothing until committed."""
     h = await start(dut, 10)
