@@ -82,4 +82,10 @@ V1     Serious   The first event of a new epoch was routed    tq_ingress selects
                  bank is written on the event's cycle 1       snapshot write
 V2     Minor     Vertex words seen while unaligned were       The vertex link is ignored until the first  tb_top.test_reset_realign,
                  counted as unmatched                         slot opens after reset                      tb_vtxassoc.reset_mid_event
+V3     Minor     A STATE read on the snapshot cycle showed    STATE shows the epoch of the newest event   tb_ctrl.test_state_on_snapshot_cycle
+                 the new event number with the old epoch      on that cycle too
+V4     Minor     The APB write decode ran from paddr to       The select and merged data are registered   make synth, tb_ctrl, tb_config
+                 about 500 register enables in one cycle      on the first access cycle
+V5     Minor     The output word conversion chained a mux,    An extra stage, phi base stored with the    make synth, tb_outsort
+                 three adds and the wrap in one cycle         region, wrap candidates in parallel
 =====  ========  ===========================================  ==========================================  ==========================================

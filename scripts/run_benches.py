@@ -15,6 +15,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[1]
 BUILD = ROOT / "build"
 TIMEOUT = 1800
 TARGET = 90.0
+COVER_MODULE = "tq_pfc_cover"
 
 # Benches that must exist; any other dv/unit/*/tb_*.py found is run as well
 REQUIRED = [
@@ -105,6 +106,35 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def cover_points(merged):
+    """Hit counts of the named cover properties of COVER_MODULE in a coverage file."""
+    points = {}
+    for line in merged.read_text(errors="replace").splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:]
+                      if "\x02" in item)
+        if fields.get("page") != f"v_user/{COVER_MODULE}":
+            continue
+        name = fields.get("o", "")
+        points[name] = points.get(name, 0) + int(match.group(2))
+    return points
+
+
+def cover_report(merged):
+    points = cover_points(merged)
+    if not points or "" in points:
+        print(f"coverage: FAIL, no named cover points of {COVER_MODULE} in {merged.relative_to(ROOT)}")
+        return 1
+    for name, count in sorted(points.items()):
+        print(f"coverage: cover {name:28} {count:8}  {'hit' if count else 'NOT HIT'}")
+    missed = sorted(name for name, count in points.items() if not count)
+    if missed:
+        print(f"coverage: FAIL, cover points not hit: {', '.join(missed)}")
+    return 1 if missed else 0
+
+
 def coverage_report(store):
     dats = sorted(str(p) for p in store.glob("*.dat"))
     if not dats:
@@ -150,6 +180,7 @@ def coverage_report(store):
         failed |= figure < TARGET
         print(f"coverage: {kind:6} {hit:6} of {total:6}  {figure:5.1f} %  "
               f"target {TARGET:.0f} %  {verdict}")
+    failed |= cover_report(merged)
     print(f"coverage: annotated sources in {(store.parent / 'annotated').relative_to(ROOT)}")
     return failed
 

@@ -1,0 +1,19 @@
+# =============================================================================
+# m34.eqy : mutant m34 of tq_outsort_rank against the product RTL
+# =============================================================================
+# The mutant widens the zero replication that pads the key vector. The
+# assignment truncates it to the pad slice, so the two designs should be
+# equal at the instance sizes used in tq_outsort. Run after
+# `scripts/mutants.py run m34`, which leaves the mutant copy under build/.
+
+[gold]
+read_slang -I../../../rtl ../../../rtl/tq_outsort_rank.v --top tq_outsort_rank
+prep -top tq_outsort_rank
+
+[gate]
+read_slang -I../../../rtl ../../../build/mutants/m34/rtl/tq_outsort_rank.v --top tq_outsort_rank
+prep -top tq_outsort_rank
+
+[strategy sat]
+use sat
+depth 5
