@@ -48,6 +48,7 @@ occupancy. The RTL is Verilog-2005, and ASAP7 is the reference flow.
 | `doc/interface.rst` | Ports, link framing, words, output frame, resets, registers |
 | `doc/spec.rst` | Design specification: arithmetic, schedule, tie-breaks |
 | `doc/design_review.rst` | Review findings and the tests that cover them |
+| `doc/test_plan.rst` | Features and corner cases, their tests and cover points |
 
 ## Layout
 
