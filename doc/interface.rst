@@ -286,6 +286,7 @@ Offset       Register    Access  Reset       Description
 0x014        EVENT       RO      0x00000000  Newest event number
 0x018        ORBIT       RO      0x00000000  Orbit number of the newest event
 0x01C        ERR         W1C     0x00000000  Sticky status bits
+0x020        VERSION     RO      0x00000100  Release number
 0x100        PHI_CTR     ST      0x00000000  Sector phi centre P
 0x104        CONE_LINK   ST      0x00080C18  Link cone radii
 0x108        CONE_PUPPI  ST      0x00004002  PUPPI cone radii
@@ -321,6 +322,8 @@ STATE       1      ALIGNED    Block aligned
 EVENT       31:0   EVENT      Event number, 0 at the aligning event
 ORBIT       31:0   ORBIT      Orbit starts since the aligning event
 ERR         25:0   ERR[i]     Counter i has counted
+VERSION     15:8   MAJOR      Major release
+VERSION     7:0    MINOR      Minor release
 PHI_CTR     10:0   PHI_CTR    Signed, pi/720
 CONE_LINK   6:0    R_HAD      Hadronic cone
 CONE_LINK   14:8   R_EM       EM cone

@@ -7,7 +7,6 @@
 module tq_ctrl #(
     parameter APB_ADDR_W = 12,
     parameter APB_DATA_W = 32,
-    parameter APB_PROT_W = 3,
     parameter WORD_W     = 64
 ) (
     input wire clk,
@@ -23,7 +22,7 @@ module tq_ctrl #(
     input  wire [APB_DATA_W/8-1:0] pstrb,
     // protection is not checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  APB_PROT_W-1:0] pprot,
+    input  wire [ `TQ_PPROT_W-1:0] pprot,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire [  APB_DATA_W-1:0] prdata,
     output wire                    pready,

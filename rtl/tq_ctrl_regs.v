@@ -53,6 +53,7 @@ module tq_ctrl_regs #(
   localparam [ADDR_W-1:0] ADDR_EVENT = 12'h014;
   localparam [ADDR_W-1:0] ADDR_ORBIT = 12'h018;
   localparam [ADDR_W-1:0] ADDR_ERR = 12'h01c;
+  localparam [ADDR_W-1:0] ADDR_VERSION = 12'h020;
   localparam [ADDR_W-1:0] ADDR_PHI_CTR = 12'h100;
   localparam [ADDR_W-1:0] ADDR_CONE_LINK = 12'h104;
   localparam [ADDR_W-1:0] ADDR_CONE_PUPPI = 12'h108;
@@ -76,6 +77,8 @@ module tq_ctrl_regs #(
 
   localparam [DATA_W-1:0] ID_VALUE = 32'h5451_5046;  // "TQPF"
   localparam [DATA_W-1:0] LATENCY_VALUE = `TQ_LATENCY;
+  localparam [BYTE_W-1:0] VERSION_MAJOR = `TQ_VERSION_MAJOR;
+  localparam [BYTE_W-1:0] VERSION_MINOR = `TQ_VERSION_MINOR;
 
   // fields
   localparam CTRL_COMMIT = 0;
@@ -83,6 +86,8 @@ module tq_ctrl_regs #(
   localparam CTRL_CLEAR = 2;
   localparam STATE_EPOCH = 0;
   localparam STATE_ALIGNED = 1;
+  localparam MINOR_LSB = 0;
+  localparam MAJOR_LSB = 8;
   localparam PHI_W = `TQ_GPHI_W;
   localparam CONE_W = `TQ_CONE_W;
   localparam LINK_HAD_LSB = 0;
@@ -187,6 +192,11 @@ module tq_ctrl_regs #(
         read_only = 1'b1;
       end
       ADDR_ERR:      image[STAT_N-1:0] = sticky;
+      ADDR_VERSION: begin
+        image[MAJOR_LSB+:BYTE_W] = VERSION_MAJOR;
+        image[MINOR_LSB+:BYTE_W] = VERSION_MINOR;
+        read_only                = 1'b1;
+      end
       ADDR_PHI_CTR: begin
         image[PHI_W-1:0] = stage_reg[`TQ_CFG_PHI_CTR];
         staged           = 1'b1;

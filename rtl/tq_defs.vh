@@ -5,6 +5,12 @@
 `define TQ_DEFS_VH
 
 // -----------------------------------------------------------------------------
+// Release
+// -----------------------------------------------------------------------------
+`define TQ_VERSION_MAJOR   8'd1
+`define TQ_VERSION_MINOR   8'd0
+
+// -----------------------------------------------------------------------------
 // Capacities
 // -----------------------------------------------------------------------------
 `define TQ_NREG            6
@@ -57,6 +63,7 @@
 `define TQ_W_W             8
 `define TQ_CONE_W          7
 `define TQ_REGION_W        3
+`define TQ_PPROT_W         3
 `define TQ_DROP_W          10
 `define TQ_OOS_W           4
 `define TQ_TRUNC_W         6

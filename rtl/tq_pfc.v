@@ -68,16 +68,16 @@ module tq_pfc (
     output wire        m_pf2_tuser,
 
     // APB4 slave
-    input  wire                    psel,
-    input  wire                    penable,
-    input  wire                    pwrite,
-    input  wire [            11:0] paddr,
-    input  wire [            31:0] pwdata,
-    input  wire [             3:0] pstrb,
-    input  wire [`TQ_REGION_W-1:0] pprot,
-    output wire [            31:0] prdata,
-    output wire                    pready,
-    output wire                    pslverr
+    input  wire                   psel,
+    input  wire                   penable,
+    input  wire                   pwrite,
+    input  wire [           11:0] paddr,
+    input  wire [           31:0] pwdata,
+    input  wire [            3:0] pstrb,
+    input  wire [`TQ_PPROT_W-1:0] pprot,
+    output wire [           31:0] prdata,
+    output wire                   pready,
+    output wire                   pslverr
 );
 
   // ===========================================================================

@@ -2,13 +2,17 @@
 # =============================================================================
 # gen_regs.py : register map table and C header writer
 # =============================================================================
-"""Writes sw/tq_pfc_regs.h from the register table below, or prints the
-table as reStructuredText with --rst for the interface specification."""
+"""Writes the C header of one block from its register table below, or
+prints the table as reStructuredText with --rst for the block's interface
+specification.  --block selects tq_pfc (the default) or tq_jetmet."""
 import pathlib
 import sys
 
 ID_VALUE = 0x54515046
 LATENCY = 133
+VERSION_MAJOR = 1
+VERSION_MINOR = 0
+VERSION_VALUE = VERSION_MAJOR << 8 | VERSION_MINOR
 RES_N = 16
 CDF_N = 17
 PORTS = ["TRK0", "TRK1", "TRK2", "HAD0", "HAD1", "EM0", "EM1", "MU"]
@@ -59,6 +63,9 @@ REGISTERS = [
         ("ORBIT", 0, 32, 0, "Orbit starts since the aligning event")]),
     ("ERR", 0x01C, "W1C", 0, "Sticky status bits", [
         (name, index, 1, 0, f"Counter {name} has counted") for index, (name, _) in enumerate(COUNTERS)]),
+    ("VERSION", 0x020, "RO", VERSION_VALUE, "Release number", [
+        ("MAJOR", 8, 8, VERSION_MAJOR, "Major release"),
+        ("MINOR", 0, 8, VERSION_MINOR, "Minor release")]),
     ("PHI_CTR", 0x100, "ST", 0, "Sector phi centre P", [
         ("PHI_CTR", 0, 11, 0, "Signed, pi/720")]),
     ("CONE_LINK", 0x104, "ST", 0x00080C18, "Link cone radii", [
@@ -101,46 +108,118 @@ ARRAYS = [
 
 
 # =============================================================================
+# tq_jetmet register table, in the same layout
+# =============================================================================
+JM_ID_VALUE = 0x54514A4D
+JM_LATENCY = 150
+JM_VERSION_MAJOR = 1
+JM_VERSION_MINOR = 0
+JM_VERSION_VALUE = JM_VERSION_MAJOR << 8 | JM_VERSION_MINOR
+JM_STREAMS = ["PF0", "PF1", "PF2"]
+
+JM_COUNTERS = [(f"ALIGN_{s}", f"Events with an alignment error on s_{s.lower()}")
+               for s in JM_STREAMS] \
+    + [(f"PROTO_{s}", f"Protocol errors on s_{s.lower()}") for s in JM_STREAMS] \
+    + [("JET_TRUNC", "Events with JET_TRUNC"),
+       ("JET_SAT", "Events with JET_SAT"),
+       ("MET_SAT", "Events with MET_SAT")]
+
+JM_COUNT_BASE = 0x200
+
+JM_REGISTERS = [
+    ("ID", 0x000, "RO", JM_ID_VALUE, "Block identification", [
+        ("ID", 0, 32, JM_ID_VALUE, "ASCII TQJM")]),
+    ("LATENCY", 0x004, "RO", JM_LATENCY, "Input header to output header, cycles", [
+        ("L", 0, 32, JM_LATENCY, "Latency L_J")]),
+    ("CTRL", 0x008, "RW", 0, "Commit and commands", [
+        ("COMMIT", 0, 1, 0, "Staging copy pending, cleared by the snapshot"),
+        ("RESYNC", 1, 1, 0, "Write 1 to clear the datapath and re-align, reads 0"),
+        ("CLEAR", 2, 1, 0, "Write 1 to clear every counter and ERR bit, reads 0")]),
+    ("STATE", 0x010, "RO", 0, "Frame state", [
+        ("EPOCH", 0, 1, 0, "Epoch of the newest event"),
+        ("ALIGNED", 1, 1, 0, "Block aligned")]),
+    ("EVENT", 0x014, "RO", 0, "Newest event number", [
+        ("EVENT", 0, 32, 0, "Event number, 0 at the aligning event")]),
+    ("ORBIT", 0x018, "RO", 0, "Orbit number of the newest event", [
+        ("ORBIT", 0, 32, 0, "Orbit starts since the aligning event")]),
+    ("ERR", 0x01C, "W1C", 0, "Sticky status bits", [
+        (name, index, 1, 0, f"Counter {name} has counted")
+        for index, (name, _) in enumerate(JM_COUNTERS)]),
+    ("VERSION", 0x020, "RO", JM_VERSION_VALUE, "Release", [
+        ("MAJOR", 8, 8, JM_VERSION_MAJOR, str(JM_VERSION_MAJOR)),
+        ("MINOR", 0, 8, JM_VERSION_MINOR, str(JM_VERSION_MINOR))]),
+    ("SEED_THR", 0x100, "ST", 20, "Seed threshold", [
+        ("SEED_THR", 0, 14, 20, "0.25 GeV")]),
+    ("CONE_R", 0x104, "ST", 92, "Cone radius", [
+        ("R", 0, 8, 92, "pi/720, at most 127")]),
+    ("JET_THR", 0x108, "ST", 60, "Jet threshold", [
+        ("JET_THR", 0, 16, 60, "0.25 GeV")]),
+    ("ETA_MAX", 0x10C, "ST", 550, "Largest contributing eta magnitude", [
+        ("ETA_MAX", 0, 12, 550, "pi/720")]),
+    ("ORBIT_LEN", 0x110, "ST", 594, "Orbit length in events", [
+        ("ORBIT_LEN", 0, 10, 594, "At least 4")]),
+]
+
+JM_ARRAYS = [
+    ("COUNT", JM_COUNT_BASE, len(JM_COUNTERS), "W1C", 32,
+     "Status counter i, write 1 to bit 0 to clear"),
+]
+
+# block: header name, title, define prefix and tables
+BLOCKS = {
+    "tq_pfc": dict(header="tq_pfc_regs.h", title="tarqeq-pfc register map", prefix="TQ_PFC",
+                   registers=REGISTERS, arrays=ARRAYS, counters=COUNTERS,
+                   count_base=COUNT_BASE),
+    "tq_jetmet": dict(header="tq_jetmet_regs.h", title="tq_jetmet register map",
+                      prefix="TQ_JETMET", registers=JM_REGISTERS, arrays=JM_ARRAYS,
+                      counters=JM_COUNTERS, count_base=JM_COUNT_BASE),
+}
+
+
+# =============================================================================
 # C header
 # =============================================================================
-def c_header():
+def c_header(block="tq_pfc"):
+    table = BLOCKS[block]
+    prefix = table["prefix"]
+    title = f"/* {table['header']} : {table['title']}"
     out = ["/* " + "=" * 75 + " */",
-           "/* tq_pfc_regs.h : tarqeq-pfc register map" + " " * 35 + "*/",
+           title + " " * (79 - 2 - len(title)) + "*/",
            "/* " + "=" * 75 + " */",
            "/* Generated by scripts/gen_regs.py, do not edit. */",
-           "#ifndef TQ_PFC_REGS_H",
-           "#define TQ_PFC_REGS_H",
+           f"#ifndef {prefix}_REGS_H",
+           f"#define {prefix}_REGS_H",
            ""]
 
     def define(name, value):
         out.append(f"#define {name:<40} {value}")
 
     out.append("/* registers */")
-    for name, offset, _, reset, _, _ in REGISTERS:
-        define(f"TQ_PFC_{name}", f"0x{offset:03X}u")
-    for name, base, count, _, _, _ in ARRAYS:
-        define(f"TQ_PFC_{name}(i)", f"(0x{base:03X}u + 4u * (unsigned)(i))")
-        define(f"TQ_PFC_{name}_N", f"{count}u")
+    for name, offset, _, reset, _, _ in table["registers"]:
+        define(f"{prefix}_{name}", f"0x{offset:03X}u")
+    for name, base, count, _, _, _ in table["arrays"]:
+        define(f"{prefix}_{name}(i)", f"(0x{base:03X}u + 4u * (unsigned)(i))")
+        define(f"{prefix}_{name}_N", f"{count}u")
     out.append("")
 
     out.append("/* fields */")
-    for name, _, _, _, _, fields in REGISTERS:
+    for name, _, _, _, _, fields in table["registers"]:
         if len(fields) == 1 and fields[0][1] == 0 and fields[0][2] == 32:
             continue
         for field, lsb, width, _, _ in fields:
             mask = ((1 << width) - 1) << lsb
-            define(f"TQ_PFC_{name}_{field}_SHIFT", f"{lsb}u")
-            define(f"TQ_PFC_{name}_{field}_MASK", f"0x{mask:08X}u")
+            define(f"{prefix}_{name}_{field}_SHIFT", f"{lsb}u")
+            define(f"{prefix}_{name}_{field}_MASK", f"0x{mask:08X}u")
     out.append("")
 
     out.append("/* reset values */")
-    for name, _, _, reset, _, _ in REGISTERS:
-        define(f"TQ_PFC_{name}_RESET", f"0x{reset:08X}u")
+    for name, _, _, reset, _, _ in table["registers"]:
+        define(f"{prefix}_{name}_RESET", f"0x{reset:08X}u")
     out.append("")
 
     out.append("/* status counter index */")
-    for index, (name, _) in enumerate(COUNTERS):
-        define(f"TQ_PFC_CNT_{name}", f"{index}u")
+    for index, (name, _) in enumerate(table["counters"]):
+        define(f"{prefix}_CNT_{name}", f"{index}u")
     out += ["", "#endif"]
     return "\n".join(out) + "\n"
 
@@ -158,36 +237,44 @@ def rst_table(headers, rows):
     return "\n".join(lines)
 
 
-def rst():
+def rst(block="tq_pfc"):
+    table = BLOCKS[block]
+    counters = table["counters"]
     rows = [[f"0x{offset:03X}", name, access, f"0x{reset:08X}", desc]
-            for name, offset, access, reset, desc, _ in REGISTERS]
-    for name, base, count, access, _, desc in ARRAYS:
+            for name, offset, access, reset, desc, _ in table["registers"]]
+    for name, base, count, access, _, desc in table["arrays"]:
         last = base + 4 * (count - 1)
         rows.append([f"0x{base:03X}-0x{last:03X}", f"{name}[i]", access, "", desc])
     text = [rst_table(["Offset", "Register", "Access", "Reset", "Description"], rows), ""]
     rows = []
-    for name, _, _, _, _, fields in REGISTERS:
+    for name, _, _, _, _, fields in table["registers"]:
         if name == "ERR":
-            rows.append([name, f"{len(COUNTERS) - 1}:0", "ERR[i]", "Counter i has counted"])
+            rows.append([name, f"{len(counters) - 1}:0", "ERR[i]", "Counter i has counted"])
             continue
         for field, lsb, width, _, desc in fields:
             bits = f"{lsb + width - 1}:{lsb}" if width > 1 else f"{lsb}"
             rows.append([name, bits, field, desc])
     text += [rst_table(["Register", "Bits", "Field", "Meaning"], rows), ""]
-    rows = [[str(i), f"0x{COUNT_BASE + 4 * i:03X}", name, desc]
-            for i, (name, desc) in enumerate(COUNTERS)]
+    rows = [[str(i), f"0x{table['count_base'] + 4 * i:03X}", name, desc]
+            for i, (name, desc) in enumerate(counters)]
     text += [rst_table(["Index", "Offset", "Counter", "Counts"], rows)]
     return "\n".join(text) + "\n"
 
 
 def main():
     args = sys.argv[1:]
+    block = "tq_pfc"
+    if args[:1] == ["--block"]:
+        if len(args) < 2 or args[1] not in BLOCKS:
+            sys.exit(f"gen_regs.py: --block takes one of {', '.join(BLOCKS)}")
+        block = args[1]
+        args = args[2:]
     if args and args[0] == "--rst":
-        sys.stdout.write(rst())
+        sys.stdout.write(rst(block))
         return
-    out = pathlib.Path(args[0] if args else "sw/tq_pfc_regs.h")
+    out = pathlib.Path(args[0] if args else "sw/" + BLOCKS[block]["header"])
     out.parent.mkdir(parents=True, exist_ok=True)
-    out.write_text(c_header())
+    out.write_text(c_header(block))
 
 
 if __name__ == "__main__":

@@ -14,6 +14,7 @@
 #define TQ_PFC_EVENT                             0x014u
 #define TQ_PFC_ORBIT                             0x018u
 #define TQ_PFC_ERR                               0x01Cu
+#define TQ_PFC_VERSION                           0x020u
 #define TQ_PFC_PHI_CTR                           0x100u
 #define TQ_PFC_CONE_LINK                         0x104u
 #define TQ_PFC_CONE_PUPPI                        0x108u
@@ -100,6 +101,10 @@
 #define TQ_PFC_ERR_PROTO_EM1_MASK                0x01000000u
 #define TQ_PFC_ERR_PROTO_MU_SHIFT                25u
 #define TQ_PFC_ERR_PROTO_MU_MASK                 0x02000000u
+#define TQ_PFC_VERSION_MAJOR_SHIFT               8u
+#define TQ_PFC_VERSION_MAJOR_MASK                0x0000FF00u
+#define TQ_PFC_VERSION_MINOR_SHIFT               0u
+#define TQ_PFC_VERSION_MINOR_MASK                0x000000FFu
 #define TQ_PFC_PHI_CTR_PHI_CTR_SHIFT             0u
 #define TQ_PFC_PHI_CTR_PHI_CTR_MASK              0x000007FFu
 #define TQ_PFC_CONE_LINK_R_HAD_SHIFT             0u
@@ -144,6 +149,7 @@
 #define TQ_PFC_EVENT_RESET                       0x00000000u
 #define TQ_PFC_ORBIT_RESET                       0x00000000u
 #define TQ_PFC_ERR_RESET                         0x00000000u
+#define TQ_PFC_VERSION_RESET                     0x00000100u
 #define TQ_PFC_PHI_CTR_RESET                     0x00000000u
 #define TQ_PFC_CONE_LINK_RESET                   0x00080C18u
 #define TQ_PFC_CONE_PUPPI_RESET                  0x00004002u

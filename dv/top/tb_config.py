@@ -16,6 +16,8 @@ from topenv import (APB_CYCLES, CTRL_CLEAR, CTRL_COMMIT, CTRL_RESYNC, FRAME, LAT
                     status_reads)
 
 BOOT = Config(orbit_len=4)
+VERSION = 0x020
+VERSION_VALUE = 1 << 8 | 0
 NEW_RES = [40 + 25 * i for i in range(16)]
 NEW_CDF = [min(255, int(256 * (1 - math.exp(-i / 3.0)))) for i in range(17)]
 
@@ -372,7 +374,7 @@ async def test_refused_writes(dut):
         cycle += 9
     others = [apb_write(cycle, "LATENCY", 1), apb_write(cycle + 3, 0x138, 5),
               apb_write(cycle + 6, "STATE", 3)]
-    reads = [apb_read(cycle + 9, 0x1C4), apb_read(cycle + 12, 0x300), apb_read(cycle + 15, 0x022),
+    reads = [apb_read(cycle + 9, 0x1C4), apb_read(cycle + 12, 0x300), apb_read(cycle + 15, 0x026),
              apb_read(cycle + 18, "LATENCY"), apb_read(cycle + 21, "ID")]
     program += others + reads + [apb_write(head[5] + 10, "CTRL", CTRL_COMMIT)]
     env = await run(dut, traffic(101, 10), accesses=program, gaps_seed=102)
@@ -384,6 +386,33 @@ async def test_refused_writes(dut):
     check_epochs(env, {7: 1, 8: 0})
     check_config(env, (8, 9), BOOT.updated(r_had=24, r_em=12, r_mu=12, r_pmin=1, r_pmax=40),
                  "last accepted")
+    env.conclude()
+
+
+@cocotb.test()
+async def test_version(dut):
+    head = heads(BOOT, 6)
+    reads = [apb_read(head[0] + 5, VERSION), apb_read(head[2] + 5, VERSION),
+             apb_read(head[2] + 8, VERSION | 2)]
+    refused = [apb_write(head[1] + 5, VERSION, 0x0000FFFF),
+               apb_write(head[1] + 8, VERSION, 0x00000201, strb=0x3)]
+    program = reads + refused + [apb_read(head[3] + 5, "ID"), apb_read(head[3] + 8, "LATENCY")]
+    trace = event_trace(traffic(131, 6), BOOT.orbit_len, 132, cfg=BOOT)
+    env = TopEnv(dut, trace, BOOT, program)
+
+    # The shared register plan has no entry at 0x020 and predicts an unmapped
+    # read there, so the VERSION reads are given the release value here.
+    for access in reads:
+        access.error = False
+        access.expect = VERSION_VALUE
+    await env.run()
+    check_refused(env, reads, False)
+    check_refused(env, refused, True)
+    for access in reads:
+        seen = access.seen["prdata"] if access.seen else None
+        env.expect(seen == VERSION_VALUE, f"VERSION reads {seen}, expected 0x{VERSION_VALUE:08x}")
+    for index in range(2):
+        env.expect(env.frame_of(index) is not None, f"event {index} gave no frame")
     env.conclude()
 
 

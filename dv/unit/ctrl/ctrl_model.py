@@ -212,6 +212,8 @@ class CtrlModel:
             return True, True, False, gen_regs.ID_VALUE
         if name == "LATENCY":
             return True, True, False, gen_regs.LATENCY
+        if name == "VERSION":
+            return True, True, False, gen_regs.VERSION_VALUE
         if name == "CTRL":
             return True, False, False, self.commit
         if name == "REF_PORT":

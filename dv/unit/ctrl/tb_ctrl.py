@@ -426,6 +426,7 @@ async def test_apb_registers(dut):
     apb = h.apb
     assert await apb.read(REG["ID"]) == 0x54515046
     assert await apb.read(REG["LATENCY"]) == 133
+    assert await apb.read(REG["VERSION"]) == 0x00000100
     rng = random.Random(7)
     for name in STAGING:
         if name in ("CONE_LINK", "CONE_PUPPI", "ORBIT_LEN"):
@@ -464,7 +465,9 @@ async def test_apb_registers(dut):
     await apb.write(REG["ID"], 1, error_expected=True)
     await apb.write(REG["STATE"], 1, error_expected=True)
     await apb.write(REG["EVENT"], 1, error_expected=True)
-    await apb.read(0x020, error_expected=True)
+    await apb.write(REG["VERSION"], 0x0000FFFF, error_expected=True)
+    assert await apb.read(REG["VERSION"]) == 0x00000100
+    await apb.read(0x024, error_expected=True)
     await apb.write(0x0FC, 5, error_expected=True)
     await apb.read(cdf_base + 4 * CDF_N, error_expected=True)
     await apb.read(0x200 + 4 * len(COUNTERS), error_expected=True)
