@@ -1,0 +1,2 @@
+tq_jm_outsort_rank.v
+tq_jm_outsort.v
