@@ -89,6 +89,7 @@ module tq_link_muon (
       wire [N3*ENT_W-1:0] level3;
       wire [N4*ENT_W-1:0] level4;
       reg  [N4*ENT_W-1:0] level4_reg;
+      wire [   ENT_W-1:0] level5;
       reg  [   ENT_W-1:0] best_reg;
 
       for (i = 0; i < N1; i = i + 1) begin : g_l1
@@ -131,10 +132,16 @@ module tq_link_muon (
         end
       end
 
+      if (N4 > 1) begin : g_l5_pick
+        assign level5 = pick(level4_reg[0+:ENT_W], level4_reg[ENT_W+:ENT_W]);
+      end else begin : g_l5_pass
+        assign level5 = level4_reg[0+:ENT_W];
+      end
+
       always @(posedge clk) begin
         level2_reg <= level2;
         level4_reg <= level4;
-        best_reg   <= pick(level4_reg[0+:ENT_W], level4_reg[ENT_W+:ENT_W]);
+        best_reg   <= level5;
       end
 
       assign mu_best[m*ENT_W+:ENT_W] = best_reg;

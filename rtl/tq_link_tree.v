@@ -24,6 +24,7 @@ module tq_link_tree #(
   wire [N3*OUT_W-1:0] level3;
   reg  [N3*OUT_W-1:0] level3_reg;
   wire [N4*OUT_W-1:0] level4;
+  wire [   OUT_W-1:0] total;
 
   genvar i;
   generate
@@ -69,12 +70,21 @@ module tq_link_tree #(
         assign level4[i*OUT_W+:OUT_W] = level3_reg[2*i*OUT_W+:OUT_W];
       end
     end
+
+    // -------------------------------------------------------------------------
+    // Stage 4, a single pass-through when the inputs fit in eight
+    // -------------------------------------------------------------------------
+    if (N4 > 1) begin : g_total_add
+      assign total = level4[0+:OUT_W] + level4[OUT_W+:OUT_W];
+    end else begin : g_total_pass
+      assign total = level4[0+:OUT_W];
+    end
   endgenerate
 
   always @(posedge clk) begin
     level1_reg <= level1;
     level3_reg <= level3;
-    sum_reg    <= level4[0+:OUT_W] + level4[OUT_W+:OUT_W];
+    sum_reg    <= total;
   end
 
 endmodule

@@ -48,6 +48,7 @@ module tq_outsort (
   localparam KEY_W = `TQ_PT_W;
   localparam META_W = `TQ_REGION_W + 1;
   localparam GROUP_W = $clog2(NGROUP + 1);
+  localparam RANK_TRUNC_W = $clog2(NCAND + 1);
   localparam NCOLUMN = 3;
   localparam WORD_W = 64;
   localparam PHI_W = `TQ_GETA_W + 1;
@@ -129,7 +130,7 @@ module tq_outsort (
   wire [      META_W-1:0] rank_meta;
   wire [ NLANE*NCAND-1:0] lane_sel;
   wire [       NLANE-1:0] lane_valid;
-  wire [ `TQ_TRUNC_W-1:0] rank_trunc;
+  wire [RANK_TRUNC_W-1:0] rank_trunc;
   wire [     GROUP_W-1:0] pick_group;
 
   tq_outsort_rank #(
@@ -161,7 +162,15 @@ module tq_outsort (
   );
 
   assign out_stat_valid = rank_done;
-  assign out_stat_trunc = rank_trunc;
+
+  // Reduced capacities count fewer candidates than the status field holds
+  generate
+    if (RANK_TRUNC_W < `TQ_TRUNC_W) begin : g_trunc_pad
+      assign out_stat_trunc = {{(`TQ_TRUNC_W - RANK_TRUNC_W) {1'b0}}, rank_trunc};
+    end else begin : g_trunc_full
+      assign out_stat_trunc = rank_trunc;
+    end
+  endgenerate
 
   // ===========================================================================
   // Slot select, three slots a cycle
