@@ -4,7 +4,9 @@
 # =============================================================================
 """Writes rtl/tq_recip_rom.vh, rtl/tq_log2_rom.vh and rtl/tq_cdf_defaults.vh.
 The formulas are the ones in the design specification, section "tq_puppi";
-the Python model computes the same tables from the same formulas on its own."""
+the Python model computes the same tables from the same formulas on its own.
+It also writes rtl/tq_jm_trig_rom.vh, the quarter-wave sine table of tq_jetmet
+(tq_jetmet design specification, section "cos and sin")."""
 import math
 import pathlib
 import sys
@@ -18,6 +20,10 @@ def recip_table():
 
 def log2_table():
     return [int(math.floor(64.0 * math.log2(1.0 + (j + 0.5) / 64.0) + 0.5)) for j in range(64)]
+
+
+def trig_table():
+    return [int(math.floor(32768.0 * math.sin(j * math.pi / 720.0) + 0.5)) for j in range(361)]
 
 
 def cdf_table():
@@ -52,6 +58,38 @@ def rom_file(name, title, width, addr_width, values):
     return lines
 
 
+def case_function(name, width, addr_width, values):
+    lines = [f"function [{width - 1}:0] {name};",
+             f"  input [{addr_width - 1}:0] addr;",
+             "  begin",
+             "    case (addr)"]
+    for index, value in enumerate(values):
+        lines.append(f"      {addr_width}'d{index:<3}: {name} = {width}'d{value};")
+    if len(values) < 2 ** addr_width:
+        lines.append(f"      default: {name} = {width}'d0;")
+    lines += ["    endcase",
+              "  end",
+              "endfunction"]
+    return lines
+
+
+def split_rom_file(name, title, width, addr_width, values):
+    """Function <name>k holds entries k * 2**addr_width onwards.
+
+    The frontend turns each case table into a ROM object, and the flow refuses
+    one above 4,096 bits, so a long table is cut into parts of that size."""
+    lines = banner(f"{name}.vh", title)
+    lines += ["// No include guard, because every module that reads the ROM includes",
+              "// the functions inside its own body.",
+              f"// Entry i is in function {name}<i / {2 ** addr_width}> at address "
+              f"i mod {2 ** addr_width}."]
+    size = 2 ** addr_width
+    for part in range(0, len(values), size):
+        lines.append("")
+        lines += case_function(f"{name}{part // size}", width, addr_width, values[part:part + size])
+    return lines
+
+
 def cdf_file():
     lines = banner("tq_cdf_defaults.vh", "generated chi-square CDF table defaults")
     lines += ["`ifndef TQ_CDF_DEFAULTS_VH",
@@ -70,6 +108,8 @@ def main():
         "tq_recip_rom.vh": rom_file("tq_recip_rom", "generated reciprocal ROM for dR2", 8, 6, recip_table()),
         "tq_log2_rom.vh": rom_file("tq_log2_rom", "generated log2 fraction ROM", 7, 6, log2_table()),
         "tq_cdf_defaults.vh": cdf_file(),
+        "tq_jm_trig_rom.vh": split_rom_file("tq_jm_trig_rom", "generated quarter-wave sine table",
+                                            16, 8, trig_table()),
     }
     for name, lines in files.items():
         (out / name).write_text("\n".join(lines) + "\n")
