@@ -409,7 +409,8 @@ An increment that reaches its counter on cycle c is seen by a read whose
 access phase starts on cycle c + 1 or later. An increment that reaches a
 counter on a cycle with presetn low is lost,
 and so is one still in the datapath when aresetn or a resync clears it.
-EVENT and ORBIT show the newest event from its cycle 1 on.
+EVENT, ORBIT and STATE show the newest event, its epoch included, from
+its cycle 1 on.
 
 The outcome of requests that meet on one counter or ERR bit in one cycle
 is given in the table below.

@@ -184,6 +184,7 @@ and passed to tq_jm_met
 Fill bank loaded into the engine of the event's  49
 parity (even events engine 0, odd engine 1)
 Iteration t of the engine                        50 + 7t to 56 + 7t
+Missing-energy result registered, held to 167    119
 Jets, truncation and missing energy taken by     144
 tq_jm_outsort
 Output header beat, event counters of the        150 (L_J)

@@ -355,7 +355,7 @@ def test_snapshot_rules():
     assert header(out)["epoch"] == 1 and m.banks[0].seed_thr == 20
 
     # COMMIT before the orbit start of event 8; on its cycle 1 a staging write
-    # is refused, COMMIT reads 1, the epoch still reads 1 and a COMMIT write is
+    # is refused, COMMIT reads 1, STATE already shows the new epoch 0 and a COMMIT write is
     # taken after the snapshot
     assert m.apb_write(REG_SEED_THR, 60) is False
     for bx in (6, 12, 18):
@@ -365,7 +365,7 @@ def test_snapshot_rules():
     h = m.slot_cycle()
     assert header(out)["epoch"] == 0 and m.banks[0].seed_thr == 60
     assert m.apb_read(REG_CTRL, cycle=h + 1) == (1, False)
-    assert m.apb_read(REG_STATE, cycle=h + 1) == (3, False)
+    assert m.apb_read(REG_STATE, cycle=h + 1) == (2, False)
     assert m.apb_write(REG_JET_THR, 70, cycle=h + 1) is True
     assert m.apb_write(REG_CTRL, CTRL_COMMIT, cycle=h + 1) is False
     assert m.apb_read(REG_STATE, cycle=h + 2) == (2, False)

@@ -381,7 +381,8 @@ class JetMetModel:
         if self._counter["pos"] == 0 and self._reg["commit"]:
             self.banks[1 - epoch] = self._reg["staging"].copy()
             epoch ^= 1
-            self._set(h + 2, epoch=epoch, commit=False)
+            self._set(h + 1, epoch=epoch)
+            self._set(h + 2, commit=False)
             return epoch, True
         return epoch, False
 
