@@ -5,7 +5,7 @@ set rtl $::env(RTL)
 set top $::env(TOP)
 
 # Read and elaborate
-yosys read_slang -I$rtl -F $rtl/tq_pfc.f --top $top
+yosys read_slang -I$rtl -F $rtl/$top.f --top $top
 yosys hierarchy -check -top $top
 yosys proc
 
