@@ -5,13 +5,13 @@
 PYTHON    ?= python3
 RTL       ?= rtl
 BUILD     ?= build
-TOP       := tq_pfc
-FILELIST  := $(RTL)/tq_pfc.f
+BLOCKS    := tq_pfc tq_jetmet
 FLOW_HOME ?= /opt/orfs/flow
 
 # abc can hang under a long TMPDIR
 export TMPDIR := /tmp
 
+# lint-<block> and elab-<block> are pattern rules, so they stay off .PHONY
 .PHONY: all lint elab test formal coverage mutants synth pnr clean
 
 all: lint elab test
@@ -19,18 +19,22 @@ all: lint elab test
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint:
-	verilator --lint-only -Wall -I$(RTL) $(RTL)/tq_pfc.vlt -F $(FILELIST) --top-module $(TOP)
-	slang -I$(RTL) -F $(FILELIST) --top $(TOP) -Wextra -Werror -q
+lint: $(addprefix lint-,$(BLOCKS))
+
+lint-%:
+	verilator --lint-only -Wall -I$(RTL) $(RTL)/$*.vlt -F $(RTL)/$*.f --top-module $*
+	slang -I$(RTL) -F $(RTL)/$*.f --top $* -Wextra -Werror -q
 
 # -----------------------------------------------------------------------------
 # Elaboration checks
 # -----------------------------------------------------------------------------
-elab:
+elab: $(addprefix elab-,$(BLOCKS))
+
+elab-%:
 	mkdir -p $(BUILD)/elab
-	rm -f $(BUILD)/elab/elab.log
-	-RTL=$(RTL) TOP=$(TOP) yosys -q -l $(BUILD)/elab/elab.log -c scripts/elab.tcl > /dev/null
-	$(PYTHON) scripts/check_elab.py $(BUILD)/elab/elab.log
+	rm -f $(BUILD)/elab/$*.log
+	-RTL=$(RTL) TOP=$* yosys -q -l $(BUILD)/elab/$*.log -c scripts/elab.tcl > /dev/null
+	$(PYTHON) scripts/check_elab.py $(BUILD)/elab/$*.log
 
 # -----------------------------------------------------------------------------
 # Simulation
@@ -56,18 +60,24 @@ mutants:
 # -----------------------------------------------------------------------------
 # ASAP7 flow
 # -----------------------------------------------------------------------------
-ORFS = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
-       DESIGN_CONFIG=$(abspath syn/config.mk) RTL_DIR=$(abspath $(RTL))
+# UNIT lays out one unit of the block alone, as its module name
+BLOCK  ?= tq_pfc
+UNIT   ?=
+DESIGN  = $(if $(UNIT),$(UNIT),$(BLOCK))
+ORFS    = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
+          DESIGN_CONFIG=$(abspath syn/$(BLOCK)/config.mk) RTL_DIR=$(abspath $(RTL))
+SYNTH   = $(ORFS) WORK_HOME=$(abspath $(BUILD)/syn)
+LAYOUT  = $(ORFS) WORK_HOME=$(abspath $(BUILD)/pnr/$(DESIGN)) TQ_SIZE=reduced TQ_UNIT=$(UNIT)
 
 synth:
-	$(ORFS) WORK_HOME=$(abspath $(BUILD)/syn) synth
-	$(ORFS) WORK_HOME=$(abspath $(BUILD)/syn) run RUN_SCRIPT=$(abspath syn/sta.tcl) \
-	        RUN_LOG_NAME_STEM=sta_synth
-	$(PYTHON) syn/report.py $(BUILD)/syn
+	$(SYNTH) synth
+	$(SYNTH) run RUN_SCRIPT=$(abspath syn/sta.tcl) RUN_LOG_NAME_STEM=sta_synth
+	$(PYTHON) syn/report.py synth $(BLOCK) $(BUILD)/syn
 
 pnr:
-	$(ORFS) WORK_HOME=$(abspath $(BUILD)/pnr) TQ_SIZE=reduced
-	$(PYTHON) syn/report.py --pnr $(BUILD)/pnr
+	$(LAYOUT)
+	$(LAYOUT) run RUN_SCRIPT=$(abspath syn/signoff.tcl) RUN_LOG_NAME_STEM=6_signoff
+	$(PYTHON) syn/report.py pnr $(DESIGN) $(BUILD)/pnr/$(DESIGN)
 
 clean:
 	rm -rf $(BUILD)

@@ -2,22 +2,34 @@
 # config.mk : OpenROAD flow settings for tq_pfc on ASAP7
 # =============================================================================
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
-RTL_DIR ?= $(abspath $(SYN_DIR)/../rtl)
+RTL_DIR ?= $(abspath $(SYN_DIR)/../../rtl)
 
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
 export PLATFORM             = asap7
-export DESIGN_NAME          = tq_pfc
-export DESIGN_NICKNAME      = tq_pfc
+# TQ_UNIT names one unit's module to lay it out alone
+export DESIGN_NAME          = $(if $(TQ_UNIT),$(TQ_UNIT),tq_pfc)
+export DESIGN_NICKNAME      = $(DESIGN_NAME)
 
-# Sources in the order of rtl/tq_pfc.f and its unit lists
+# Sources in the order of the unit lists, then the top list
 LIST_FILES  = $(addprefix $(RTL_DIR)/,$(shell grep -v -e '^[-+/]' -e '^[[:space:]]*$$' $(1)))
 UNIT_LISTS  = $(addprefix $(RTL_DIR)/,$(shell sed -n 's/^-F[[:space:]]*//p' $(RTL_DIR)/tq_pfc.f))
+ifeq ($(TQ_UNIT),)
 export VERILOG_FILES        = $(foreach list,$(UNIT_LISTS),$(call LIST_FILES,$(list))) \
                               $(call LIST_FILES,$(RTL_DIR)/tq_pfc.f)
+else
+export VERILOG_FILES        = $(call LIST_FILES,$(RTL_DIR)/$(TQ_UNIT).f)
+endif
 export VERILOG_INCLUDE_DIRS = $(RTL_DIR)
 export SDC_FILE             = $(SYN_DIR)/constraint.sdc
+
+# -----------------------------------------------------------------------------
+# Units
+# -----------------------------------------------------------------------------
+# Instances and their modules, in the same order
+export TQ_UNITS             = u_ctrl u_ingress u_regbuf u_link u_vtxassoc u_puppi u_outsort
+export TQ_UNIT_MODULES      = tq_ctrl tq_ingress tq_regbuf tq_link tq_vtxassoc tq_puppi tq_outsort
 
 # -----------------------------------------------------------------------------
 # Synthesis
@@ -25,21 +37,26 @@ export SDC_FILE             = $(SYN_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND   = slang
 export SYNTH_ARGS           = -noabc
 export ADDER_MAP_FILE      :=
-export SYNTH_HIERARCHICAL   = 1
+export SYNTH_HIERARCHICAL   = $(if $(TQ_UNIT),0,1)
 
-# Keep the seven units as blocks for the per-unit report and flatten the rest.
-# read_slang names each unit after its instance.
-UNITS                       = ctrl ingress regbuf link vtxassoc puppi outsort
-export SYNTH_KEEP_MODULES   = $(foreach unit,$(UNITS),tq_$(unit)$$tq_pfc.u_$(unit))
+# Each unit stays a block for the per-unit report, and the rest is
+# flattened. read_slang names a module after its instance.
+export SYNTH_KEEP_MODULES   = $(if $(TQ_UNIT),,$(join $(TQ_UNIT_MODULES),$(addprefix $$$(DESIGN_NAME).,$(TQ_UNITS))))
 export SYNTH_MINIMUM_KEEP_SIZE = 1000000000
 
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
+# Timing repair and the final report cover both corners, so hold is
+# repaired at BC, where it is tightest.
 export CORNER               = WC
 export CORNERS              = WC BC
 export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Detailed routing moves hold slack by a few picoseconds after the last
+# repair, so hold is repaired to 20 ps above zero. Sign-off stays at zero.
+export HOLD_SLACK_MARGIN    = 20
 
 # -----------------------------------------------------------------------------
 # Reduced capacities for layout
@@ -47,8 +64,8 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # The full sector is far above what one layout run can place and route, so
 # make pnr builds the same RTL with smaller region capacities.
 ifeq ($(TQ_SIZE),reduced)
-export VERILOG_DEFINES      = -DTQ_NTRK=6 -DTQ_NCH=6 -DTQ_NHAD=4 -DTQ_NEM=4 \
-                              -DTQ_NMU=1 -DTQ_NNE=8
+export VERILOG_DEFINES      = -DTQ_NTRK=4 -DTQ_NCH=4 -DTQ_NHAD=2 -DTQ_NEM=2 \
+                              -DTQ_NMU=1 -DTQ_NNE=4
 endif
 
 # -----------------------------------------------------------------------------

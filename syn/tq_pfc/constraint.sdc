@@ -1,7 +1,7 @@
 # =============================================================================
 # constraint.sdc : 320 MHz clock and port delays (ps)
 # =============================================================================
-current_design tq_pfc
+current_design $::env(DESIGN_NAME)
 
 # -----------------------------------------------------------------------------
 # Clock
@@ -13,6 +13,8 @@ set_clock_uncertainty 50 [get_clocks clk]
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
+# The resets are synchronous and are timed like any data input. Only the
+# pre-placement check leaves them out, because they are not yet buffered.
 set inputs  [delete_from_list [all_inputs] [get_ports clk]]
 set outputs [all_outputs]
 
