@@ -58,6 +58,10 @@ export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # repair, so hold is repaired to 20 ps above zero. Sign-off stays at zero.
 export HOLD_SLACK_MARGIN    = 20
 
+# Both repair steps after the clock tree may pad every input for hold
+export PRE_CTS_TCL          = $(SYN_DIR)/../repair_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/../repair_limit.tcl
+
 # -----------------------------------------------------------------------------
 # Reduced capacities for layout
 # -----------------------------------------------------------------------------
