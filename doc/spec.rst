@@ -121,6 +121,32 @@ R_pmax                                   72         64
 R_pmin                                   R_pmax     2 (minimum 1)
 =======================================  =========  ==================
 
+2.5 Region capacities
+---------------------
+
+The region lists and candidate slots have fixed capacities, set when the
+RTL is built by the Verilog defines in the table below. The full size is
+the default. The layout of the ASAP7 flow builds the same RTL at smaller
+values, given in its configuration, and every set of capacities that is
+laid out is also simulated.
+
+===================================  =========  =========
+Capacity                             Define     Full size
+===================================  =========  =========
+Tracks per region, N_trk             TQ_NTRK    22
+Hadronic clusters per region, N_had  TQ_NHAD    15
+EM clusters per region, N_em         TQ_NEM     12
+Muons per region, N_mu               TQ_NMU     2
+Charged slots                        TQ_NCH     22
+Neutral slots                        TQ_NNE     27
+===================================  =========  =========
+
+Every kept track has its own charged slot and every kept cluster its own
+neutral slot, so TQ_NCH must equal N_trk and TQ_NNE must equal N_had +
+N_em. Everything else, the schedule and the 18 output slots per region
+included, is the same at every size. When N_trk + N_had + N_em is 18 or
+less, no candidate is ever truncated at the output.
+
 3 Schedule
 ==========
 
@@ -191,8 +217,8 @@ Each region and type has a fill list: a register list kept sorted by pT,
 highest first, ties in arrival order (earlier cycle first, then lower
 lane). Each cycle the list merges its type's lanes. An entry keeps its
 place against a lane of equal pT. Entries pushed past the capacity are
-lost, which keeps the highest pT. Capacities are 22 tracks, 15 hadronic
-clusters, 12 EM clusters and 2 muons.
+lost, which keeps the highest pT. The capacities are N_trk, N_had, N_em
+and N_mu of section 2.5.
 
 On the cycle that ``lane_sof`` arrives, the merged lists of the finished
 event are written into the read bank and the fill lists restart empty with
@@ -252,10 +278,33 @@ and a neutral hadron with pT = min(rem, 16383) is emitted when
 
 Step 6, output. Every valid track gives one charged candidate at index
 t, with the track's pT, eta, phi, z0 and core flag and the ID muon,
-electron or charged hadron. Neutral slot h (0 to 14) holds the neutral
-hadron of cluster h, and slot 15 + e holds the photon of EM cluster e,
-each with its cluster's eta, phi and core flag. Slots without a candidate
-have valid clear and all fields zero. Weights and vertex flags are zero.
+electron or charged hadron. Neutral slot h (0 to N_had - 1) holds the
+neutral hadron of cluster h, and slot N_had + e holds the photon of EM
+cluster e, each with its cluster's eta, phi and core flag. Slots without a
+candidate have valid clear and all fields zero. Weights and vertex flags
+are zero.
+
+The region leaves with ``lk_valid`` on cycle 79 + 8r, and the output
+register holds it from cycle 78 + 8r to 85 + 8r. The resolution LUT and
+EM_THR are read from the bank of the region's epoch when they are used and
+are not copied with the region.
+
+tq_link copies the region from tq_regbuf on ``link_start`` and streams the
+clusters from that copy on the 8 cycles after the strobe. tq_regbuf shows
+the region only on the strobe cycle and the 7 cycles after it, because its
+next read follows 8 cycles later. Streaming from tq_regbuf directly would
+start the stream on the strobe cycle, with the first pair select and the
+cone squares decoded in the same cycle as the first dR2 subtraction, and
+every later stage of tq_link would move by one cycle. The copy (2,056
+flip-flops at full size) is kept to avoid that retiming of the whole unit.
+
+The muon pair engines (44 at full size) are not shared with the EM
+engines. With 12 EM clusters the EM engines are idle only on stream cycles
+7 and 8 after ``link_start``, behind the last EM cluster pair, and a muon
+result from those cycles would be ready on cycle 13. The electron selection needs the muon tracks on
+cycle 9, and the separate engines have them on cycle 7. Sharing would
+therefore lengthen tq_link by four cycles and put a cone and position
+select in front of every EM pair engine.
 
 4.4 tq_vtxassoc
 ---------------
@@ -282,9 +331,11 @@ two-entry table indexed by tag bit 0. The entry holds the stored z0, or
 Z0_DEF of the event's epoch with the missing flag set when no word was
 stored. The frozen values are reported on cycle 75.
 
-A region from tq_link is captured on ``vtx_start`` (cycle 79 + 8r) and
-held in a region buffer one deep until ``vtx_rel`` (cycle 80 + 8r), when
-it takes its event's frozen z0 and missing flag. Each charged candidate
+A region from tq_link is announced on ``vtx_start`` (cycle 79 + 8r) and
+read from the output register of tq_link on ``vtx_rel`` (cycle 80 + 8r),
+when it takes its event's frozen z0 and missing flag. No copy of the
+records is kept, and the bound checker asserts that they are unchanged
+between the two strobes. Each charged candidate
 gets ``vtx = valid and |z0(t) - z0| <= Z0_WIN``. Charged pT is unchanged.
 The region is presented to tq_puppi on cycle 81 + 8r with the z0, the
 missing flag and the vertex tag (the tag of the frozen entry used).
@@ -352,12 +403,19 @@ The constant ROMs RECIP and LOG2 and the CDF defaults are generated by
 scripts/gen_tables.py into rtl/tq_recip_rom.vh, rtl/tq_log2_rom.vh and
 rtl/tq_cdf_defaults.vh.
 
+tq_puppi takes the finishing parameters and the CDF from the bank of the
+region's epoch on ``puppi_start`` and carries them down its pipeline with
+the region (781 flip-flops). The copy keeps the four finishing lanes
+reading local registers instead of the banks in tq_ctrl, and it makes the
+unit independent of the banks outside ``puppi_start``, which its unit
+testbench checks by driving new banks for every region.
+
 4.6 tq_outsort
 --------------
 
 A region's candidates are its valid core charged candidates and its valid
 core neutrals with pT > 0. Their global index g is the charged index
-(0 to 21), then 22 + neutral slot (22 to 48). Candidate a beats b when
+(0 to N_trk - 1), then N_trk + neutral slot. Candidate a beats b when
 pT(a) > pT(b), or the pT are equal and g(a) < g(b). The rank of a
 candidate is the number of candidates that beat it, so ranks are unique.
 Ranks 0 to 17 go to the output slots, and the rest are counted as

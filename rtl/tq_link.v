@@ -36,7 +36,8 @@ module tq_link (
 
   // Cycle, counted from link_start, at whose end each stage loads. A stage
   // holds its region for 8 cycles, so every consumer samples it inside that
-  // window; the sum slots take the configuration copy at cycles 15 to 22.
+  // window. The sum slots read the bank of the epoch kept at T_CFG on cycles
+  // 15 to 22.
   localparam T_COPY = 8;
   localparam T_LINK = 11;
   localparam T_CFG = 14;
@@ -90,8 +91,6 @@ module tq_link (
   reg  [         SQ_W-1:0] cap_had_cone_reg;
   reg  [         SQ_W-1:0] cap_em_cone_reg;
   reg  [         SQ_W-1:0] cap_mu_cone_reg;
-  reg  [        RES_W-1:0] cap_res_reg;
-  reg  [     `TQ_PT_W-1:0] cap_em_thr_reg;
   reg  [ `TQ_REGION_W-1:0] cap_region_reg;
   reg  [    `TQ_TAG_W-1:0] cap_tag_reg;
 
@@ -108,8 +107,6 @@ module tq_link (
       cap_had_cone_reg  <= r_had * r_had;
       cap_em_cone_reg   <= r_em * r_em;
       cap_mu_cone_reg   <= r_mu * r_mu;
-      cap_res_reg       <= cfg[`TQ_CFG_RES_HI:`TQ_CFG_RES_LO];
-      cap_em_thr_reg    <= cfg[`TQ_CFG_EM_THR];
       cap_region_reg    <= link_region;
       cap_tag_reg       <= link_tag;
     end
@@ -178,13 +175,17 @@ module tq_link (
   reg  [       `TQ_EM_BUS_W-1:0] copy_em_reg;
   reg  [            `TQ_NEM-1:0] copy_em_valid_reg;
   reg  [`TQ_NTRK*`TQ_RES_EW-1:0] copy_trk_res_reg;
-  reg  [              RES_W-1:0] copy_res_reg;
-  reg  [           `TQ_PT_W-1:0] copy_em_thr_reg;
   reg  [       `TQ_REGION_W-1:0] copy_region_reg;
   reg  [          `TQ_TAG_W-1:0] copy_tag_reg;
 
-  // resolution band at each track pT
+  // The resolution LUT is read from the bank of the region's epoch, which
+  // tq_ctrl holds unchanged while the region is in flight, so it is not
+  // copied with the region.
+  wire [              RES_W-1:0] cap_res;
   wire [`TQ_NTRK*`TQ_RES_EW-1:0] trk_res;
+
+  assign cap_res = cap_tag_reg[`TQ_TAG_EPOCH] ? cfg_bank1[`TQ_CFG_RES_HI:`TQ_CFG_RES_LO] :
+      cfg_bank0[`TQ_CFG_RES_HI:`TQ_CFG_RES_LO];
 
   genvar t;
   genvar c;
@@ -197,7 +198,7 @@ module tq_link (
       wire [ `TQ_PT_W-1:0] scaled = rec[`TQ_TRK_PT] >> `TQ_RES_IDX_SHIFT;
       wire                 scaled_over = |scaled[`TQ_PT_W-1:RES_IDX_W];
       wire [RES_IDX_W-1:0] idx = scaled_over ? RES_IDX_MAX : scaled[RES_IDX_W-1:0];
-      assign trk_res[t*`TQ_RES_EW+:`TQ_RES_EW] = cap_res_reg[idx*`TQ_RES_EW+:`TQ_RES_EW];
+      assign trk_res[t*`TQ_RES_EW+:`TQ_RES_EW] = cap_res[idx*`TQ_RES_EW+:`TQ_RES_EW];
     end
   endgenerate
 
@@ -210,8 +211,6 @@ module tq_link (
       copy_em_reg        <= cap_em_reg;
       copy_em_valid_reg  <= cap_em_valid_reg;
       copy_trk_res_reg   <= trk_res;
-      copy_res_reg       <= cap_res_reg;
-      copy_em_thr_reg    <= cap_em_thr_reg;
       copy_region_reg    <= cap_region_reg;
       copy_tag_reg       <= cap_tag_reg;
     end
@@ -254,13 +253,27 @@ module tq_link (
     end
   endgenerate
 
+  // residual test configuration
+  reg                 sum_epoch_reg;
+  wire [   RES_W-1:0] sum_res;
+  wire [`TQ_PT_W-1:0] sum_em_thr;
+
+  always @(posedge clk) begin
+    if (cfg_load) begin
+      sum_epoch_reg <= copy_tag_reg[`TQ_TAG_EPOCH];
+    end
+  end
+
+  assign sum_res = sum_epoch_reg ? cfg_bank1[`TQ_CFG_RES_HI:`TQ_CFG_RES_LO] :
+      cfg_bank0[`TQ_CFG_RES_HI:`TQ_CFG_RES_LO];
+  assign sum_em_thr = sum_epoch_reg ? cfg_bank1[`TQ_CFG_EM_THR] : cfg_bank0[`TQ_CFG_EM_THR];
+
   tq_link_sum #(
       .CL_IDX_W(CL_IDX_W)
   ) u_sum (
       .clk           (clk),
       .rst_n         (rst_n),
       .link_load     (link_load),
-      .cfg_load      (cfg_load),
       .muon_trk      (muon_trk),
       .first         (first_trk),
       .elec          (elec_trk),
@@ -274,8 +287,8 @@ module tq_link (
       .had_valid     (copy_had_valid_reg),
       .em            (copy_em_reg),
       .em_valid      (copy_em_valid_reg),
-      .res_lut       (copy_res_reg),
-      .em_thr        (copy_em_thr_reg),
+      .res_lut       (sum_res),
+      .em_thr        (sum_em_thr),
       .muon_reg      (muon_id),
       .elec_out_reg  (elec_id),
       .ne_valid_reg  (ne_valid),

@@ -9,7 +9,6 @@ module tq_link_sum #(
     input  wire                            clk,
     input  wire                            rst_n,
     input  wire                            link_load,
-    input  wire                            cfg_load,
     input  wire [            `TQ_NTRK-1:0] muon_trk,
     input  wire [            `TQ_NTRK-1:0] first,
     input  wire [            `TQ_NTRK-1:0] elec,
@@ -122,21 +121,9 @@ module tq_link_sum #(
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Configuration for the residual tests
-  // ---------------------------------------------------------------------------
-  // This copy holds from cycle 15 to 22 of the region. That covers the LUT
-  // reads of every slot and the EM threshold of slots 0 to 5, the only slots
-  // that carry EM clusters.
-  reg [`TQ_RES_N*`TQ_RES_EW-1:0] res_lut_reg;
-  reg [            `TQ_PT_W-1:0] em_thr_reg;
-
-  always @(posedge clk) begin
-    if (cfg_load) begin
-      res_lut_reg <= res_lut;
-      em_thr_reg  <= em_thr;
-    end
-  end
+  // res_lut and em_thr are not registered here. They hold the region's
+  // values from cycle 15 to 22, which covers the LUT reads of every slot and
+  // the EM threshold of slots 0 to 5, the only slots that carry EM clusters.
 
   // ---------------------------------------------------------------------------
   // Slot sequencer
@@ -259,7 +246,7 @@ module tq_link_sum #(
       wire [ RES_IDX_W-1:0] res_idx = res_idx_over ? RES_IDX_MAX : res_idx_full[RES_IDX_W-1:0];
 
       always @(posedge clk) begin
-        res_reg <= res_lut_reg[res_idx*`TQ_RES_EW+:`TQ_RES_EW];
+        res_reg <= res_lut[res_idx*`TQ_RES_EW+:`TQ_RES_EW];
         had_rem_reg     <= {{(REM_W - `TQ_PT_W) {1'b0}}, had_pt_q} + {1'b0, merge_sum} - {1'b0, track_sum};
         had_ok_res_reg <= had_ok_q;
         em_rem_reg <= {{(REM_W - `TQ_PT_W) {1'b0}}, em_pt_q} - {1'b0, photon_sum};
@@ -267,7 +254,7 @@ module tq_link_sum #(
       end
 
       wire had_pass = ~had_rem_reg[REM_W-1] & (had_rem_reg > {{(REM_W - `TQ_RES_EW) {1'b0}}, res_reg});
-      wire em_pass = ~em_rem_reg[REM_W-1] & (em_rem_reg > {{(REM_W - `TQ_PT_W) {1'b0}}, em_thr_reg});
+      wire em_pass = ~em_rem_reg[REM_W-1] & (em_rem_reg > {{(REM_W - `TQ_PT_W) {1'b0}}, em_thr});
       wire had_big = |had_rem_reg[REM_W-2:`TQ_PT_W];
 
       assign had_write[l] = had_ok_res_reg & had_pass;

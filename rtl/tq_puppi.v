@@ -279,13 +279,25 @@ module tq_puppi (
   // ===========================================================================
   // Finishing, four neutrals per cycle
   // ===========================================================================
-  reg     [NFIN*FIN_ENTRY_W-1:0] fin_reg;
-  wire    [  FIN_LANES*NE_W-1:0] fin_out;
-  wire    [          FP_CDF-1:0] fin_cfg = fp_chain_reg[2*FP_W+:FP_CDF];
-  wire    [        REGION_W-1:0] fin_region = id_chain_reg[2*ID_W+:REGION_W];
-  wire                           fin_row = (fin_region >= `TQ_NREG / 2);
+  reg  [NFIN*FIN_ENTRY_W-1:0] fin_reg;
+  wire [  FIN_LANES*NE_W-1:0] fin_out;
+  wire [          FP_CDF-1:0] fin_cfg = fp_chain_reg[2*FP_W+:FP_CDF];
+  wire [        REGION_W-1:0] fin_region = id_chain_reg[2*ID_W+:REGION_W];
+  wire                        fin_row = (fin_region >= `TQ_NREG / 2);
 
-  integer                        entry;
+  // Finishing queue shift; a single lane group has nothing behind it
+  wire [NFIN*FIN_ENTRY_W-1:0] fin_shift;
+  generate
+    if (FIN_GROUPS > 1) begin : g_fin_shift
+      assign fin_shift = {
+        {FIN_LANES * FIN_ENTRY_W{1'b0}}, fin_reg[NFIN*FIN_ENTRY_W-1:FIN_LANES*FIN_ENTRY_W]
+      };
+    end else begin : g_fin_single
+      assign fin_shift = {NFIN * FIN_ENTRY_W{1'b0}};
+    end
+  endgenerate
+
+  integer entry;
   always @(posedge clk) begin
     if (phase[T_FIN]) begin
       fin_reg <= {NFIN * FIN_ENTRY_W{1'b0}};
@@ -295,9 +307,7 @@ module tq_puppi (
         };
       end
     end else begin
-      fin_reg <= {
-        {FIN_LANES * FIN_ENTRY_W{1'b0}}, fin_reg[NFIN*FIN_ENTRY_W-1:FIN_LANES*FIN_ENTRY_W]
-      };
+      fin_reg <= fin_shift;
     end
   end
 

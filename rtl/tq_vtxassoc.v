@@ -270,19 +270,16 @@ module tq_vtxassoc (
   assign vtx_frz_missing = frz_missing_reg;
 
   // ===========================================================================
-  // Region buffer
+  // Region in
   // ===========================================================================
-  // One region deep, since vtx_rel follows vtx_start by
-  // TQ_T_VTX_REL - TQ_T_VTX_IN cycles, fewer than a region period.
-  reg [`TQ_CH_BUS_W-1:0] buf_ch_reg;
-  reg [`TQ_NE_BUS_W-1:0] buf_ne_reg;
+  // The records are read from tq_link on vtx_rel, not copied on vtx_start.
+  // tq_link holds its output register for a whole region period, which
+  // covers both strobes, and the bound checker asserts that it is unchanged.
   reg [`TQ_REGION_W-1:0] buf_region_reg;
   reg [   `TQ_TAG_W-1:0] buf_tag_reg;
 
   always @(posedge clk) begin
     if (vtx_start) begin
-      buf_ch_reg     <= lk_ch;
-      buf_ne_reg     <= lk_ne;
       buf_region_reg <= vtx_region;
       buf_tag_reg    <= vtx_tag;
     end
@@ -317,7 +314,7 @@ module tq_vtxassoc (
       wire        [`TQ_Z0_W-1:0] z0;
       wire signed [  `TQ_Z0_W:0] diff;
       wire        [  `TQ_Z0_W:0] distance;
-      assign ch = buf_ch_reg[i*`TQ_CH_W+:`TQ_CH_W];
+      assign ch = lk_ch[i*`TQ_CH_W+:`TQ_CH_W];
       assign z0 = ch[`TQ_CH_Z0];
       assign diff = $signed({z0[`TQ_Z0_W-1], z0}) - $signed({rel_z0[`TQ_Z0_W-1], rel_z0});
       assign distance = diff[`TQ_Z0_W] ? -diff : diff;
@@ -353,7 +350,7 @@ module tq_vtxassoc (
       va_z0_reg      <= rel_z0;
       va_missing_reg <= rel_missing;
       va_ch_reg      <= rel_ch;
-      va_ne_reg      <= buf_ne_reg;
+      va_ne_reg      <= lk_ne;
     end
   end
 

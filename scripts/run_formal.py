@@ -14,7 +14,9 @@ TIMEOUT = 3600
 
 
 def main():
-    harnesses = sorted(ROOT.glob("dv/formal/*/*.sby"))
+    # the equivalence proofs of retired mutants run beside the design proofs
+    harnesses = sorted(ROOT.glob("dv/formal/*/*.sby")) + \
+        sorted(ROOT.glob("dv/mutants/equivalence/*.sby"))
     if not harnesses:
         print("formal: FAIL, no harness found under dv/formal")
         return 1

@@ -15,6 +15,8 @@ module tq_vtxassoc_chk #(
     input logic                    vtx_rel,
     input logic [`TQ_REGION_W-1:0] vtx_rel_region,
     input logic [   `TQ_TAG_W-1:0] vtx_rel_tag,
+    input logic [`TQ_CH_BUS_W-1:0] lk_ch,
+    input logic [`TQ_NE_BUS_W-1:0] lk_ne,
     input logic                    va_valid,
     input logic [   `TQ_TAG_W-1:0] va_tag,
     input logic [   `TQ_TAG_W-1:0] va_vtx_tag,
@@ -31,7 +33,8 @@ module tq_vtxassoc_chk #(
   localparam int HOLD = `TQ_T_VTX_REL - `TQ_T_VTX_IN;
   localparam int VA_LAT = `TQ_T_PUPPI_IN - `TQ_T_VTX_IN;
 
-  // a one-region buffer needs the release inside the region period
+  // tq_link holds a region for one region period, so the release must fall
+  // inside it
   initial begin
     assert (HOLD >= 1 && HOLD < `TQ_REGION_CYC);
     assert (`TQ_T_VTX_FREEZE > `TQ_T_VTX_LAST + 1);
@@ -58,6 +61,15 @@ module tq_vtxassoc_chk #(
   ) == vtx_rel_region && $past(
       vtx_tag, HOLD
   ) == vtx_rel_tag);
+
+  // the records are read from tq_link on vtx_rel, so it must still show the
+  // region of vtx_start
+  a_records_held :
+  assert property (@(posedge clk) disable iff (!rst_n) vtx_rel |-> lk_ch == $past(
+      lk_ch, HOLD
+  ) && lk_ne == $past(
+      lk_ne, HOLD
+  ));
 
   a_release_frozen :
   assert property (@(posedge clk) disable iff (!rst_n) vtx_rel |-> tab_valid_reg[vtx_rel_tag[0]]);

@@ -165,6 +165,7 @@ class Bench:
         if end is None:
             end = self.events[-1].cycle0 + T_OUT + REGION_CYC * NREG + 8
         held = None
+        shown = None
 
         for cycle in range(first, end):
             await FallingEdge(dut.clk)
@@ -198,8 +199,14 @@ class Bench:
             dut.vtx_tag.value = rng.randrange(512)
             dut.vtx_rel_region.value = rng.randrange(8)
             dut.vtx_rel_tag.value = rng.randrange(512)
-            dut.lk_ch.value = rng.getrandbits(NCH * CH_W)
-            dut.lk_ne.value = rng.getrandbits(NNE * NE_W)
+            # like tq_link, a region stays on lk_ch and lk_ne from its vtx_start
+            # through its vtx_rel, and the bus is noise otherwise
+            if shown is None:
+                dut.lk_ch.value = rng.getrandbits(NCH * CH_W)
+                dut.lk_ne.value = rng.getrandbits(NNE * NE_W)
+            else:
+                dut.lk_ch.value = shown[0]
+                dut.lk_ne.value = shown[1]
             for act in by_cycle.get(cycle, []):
                 kind, ev = act[0], act[1]
                 if kind == "open":
@@ -217,6 +224,7 @@ class Bench:
                     r = act[2]
                     chs, nes = self.region_records(ev, r)
                     held = (ev, r, chs, nes)
+                    shown = (chs, nes)
                     dut.vtx_start.value = 1
                     dut.vtx_region.value = r
                     dut.vtx_tag.value = ev.tag
@@ -228,6 +236,7 @@ class Bench:
                     dut.vtx_rel_region.value = r
                     dut.vtx_rel_tag.value = ev.tag
                     assert held[0] is ev and held[1] == r
+                    shown = None
                     z0, missing = ev.frozen
                     win = self.banks[ev.epoch][0]
                     va_expect[cycle + 1] = (r, ev.tag, ev.tag, z0 & 0x3FF, missing,
