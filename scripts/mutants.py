@@ -17,8 +17,15 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 RTL = ROOT / "rtl"
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
-WORK = ROOT / "build" / "mutants"
-UNITS = ("ctrl", "ingress", "regbuf", "link", "vtxassoc", "puppi", "outsort")
+WORK = pathlib.Path(os.environ.get("TQ_MUTANTS_DIR", ROOT / "build" / "mutants")).resolve()
+
+# units of each block, named after their file lists rtl/tq_<unit>.f
+BLOCKS = {
+    "pfc":    ("ctrl", "ingress", "regbuf", "link", "vtxassoc", "puppi", "outsort"),
+    "jetmet": ("jm_ctrl", "jm_ingress", "jm_cone", "jm_met", "jm_outsort"),
+}
+UNITS = BLOCKS["pfc"] + BLOCKS["jetmet"]
+TOPS = ("tq_pfc.v", "tq_jetmet.v")
 COLUMNS = ("id", "unit", "file", "line", "class", "old", "new", "bench", "testcase", "status",
            "reason")
 # rows that are kept in the table but not run, each with its reason
@@ -155,13 +162,13 @@ def options(code):
 # -----------------------------------------------------------------------------
 # Drawing
 # -----------------------------------------------------------------------------
-def unit_files():
+def unit_files(units):
     files = {}
-    for unit in UNITS:
+    for unit in units:
         listing = RTL / f"tq_{unit}.f"
         for path in read_filelist(listing):
             path = pathlib.Path(path)
-            if path.suffix == ".v" and path.name != "tq_pfc.v":
+            if path.suffix == ".v" and path.name not in TOPS:
                 files[path.relative_to(RTL).as_posix()] = unit
     return files
 
@@ -183,14 +190,15 @@ def shuffle(items, key):
     return result.stdout.splitlines()
 
 
-def draw(count, rows):
+def draw(count, rows, units):
     taken = {(row["file"], row["line"]) for row in rows}
-    missing = [name for name in unit_files() if not (RTL / name).is_file()]
+    files = unit_files(units)
+    missing = [name for name in files if not (RTL / name).is_file()]
     if missing:
         sys.exit(f"mutants: {', '.join(missing)} not written yet, draw refused")
 
     pools = {"control": {}, "data": {}}
-    for name, unit in sorted(unit_files().items()):
+    for name, unit in sorted(files.items()):
         for number, text in enumerate((RTL / name).read_text().splitlines(), 1):
             code = text.split("//")[0].rstrip()
             if not code.strip() or SKIP.search(code) or (name, str(number)) in taken:
@@ -212,7 +220,7 @@ def draw(count, rows):
             new = choices[pick][1] + text[len(text.split("//")[0].rstrip()):]
             drawn.append({"unit": unit, "file": name, "line": number, "class": kind,
                           "old": text.strip(), "new": new[indent:].strip(),
-                          "bench": "", "testcase": ""})
+                          "bench": "", "testcase": "", "status": "", "reason": ""})
     drawn.sort(key=lambda row: (UNITS.index(row["unit"]), row["file"], int(row["line"])))
     for index, row in enumerate(drawn, len(rows) + 1):
         row["id"] = f"m{index:02d}"
@@ -248,7 +256,7 @@ def show(rows, results=None, places=None):
         line = row["line"]
         if places and str(places[row["id"]]) != line:
             line = f"{line}>{places[row['id']] or 'gone'}"
-        print(f"{row['id']:4} {row['unit']:9} {row['file']:22} {line:>9} {row['class']:8} "
+        print(f"{row['id']:4} {row['unit']:10} {row['file']:22} {line:>9} {row['class']:8} "
               f"{row['bench'] or '-':30} {row['testcase'] or '-':34}{extra}\n"
               f"     - {row['old']}\n     + {row['new']}")
         if row["reason"]:
@@ -374,6 +382,8 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--add", type=int, default=0,
                              help="append this many rows to an existing table")
+    draw_parser.add_argument("--block", choices=BLOCKS, default="pfc",
+                             help="draw over the units of this block")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("-j", "--jobs", type=int, default=min(4, os.cpu_count() or 1),
@@ -382,6 +392,8 @@ def main():
     bench_parser.add_argument("unit", choices=UNITS)
     bench_parser.add_argument("bench")
     bench_parser.add_argument("testcase", nargs="?", default="")
+    bench_parser.add_argument("--rows", nargs="+", default=[],
+                              help="set only these rows of the unit")
     sub.add_parser("show")
     options_ = parser.parse_args()
 
@@ -389,13 +401,16 @@ def main():
     if options_.command == "draw":
         if rows and not options_.add:
             sys.exit("mutants: the table exists, later draws only add rows (draw --add N)")
-        rows = draw(options_.add or COUNT, rows)
+        rows = draw(options_.add or COUNT, rows, BLOCKS[options_.block])
         save(rows)
         show(rows)
         return 0
     if options_.command == "bench":
+        unknown = set(options_.rows) - {row["id"] for row in rows if row["unit"] == options_.unit}
+        if unknown:
+            sys.exit(f"mutants: {', '.join(sorted(unknown))} not rows of {options_.unit}")
         for row in rows:
-            if row["unit"] == options_.unit:
+            if row["unit"] == options_.unit and (not options_.rows or row["id"] in options_.rows):
                 row["bench"] = options_.bench
                 row["testcase"] = options_.testcase
         save(rows)
