@@ -34,6 +34,9 @@
 `define TQ_NNE             27
 `endif
 `define TQ_NOUT            18
+// full-size slot counts, which fix the output ranking schedule
+`define TQ_NCH_FULL        22
+`define TQ_NNE_FULL        27
 `define TQ_NPORT           8
 `define TQ_NTRK_LINK       3
 `define TQ_NHAD_LINK       2

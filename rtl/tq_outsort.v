@@ -45,6 +45,7 @@ module tq_outsort (
   localparam NLANE = 3;
   localparam NGROUP = NSLOT / NLANE;
   localparam NREF = 7;
+  localparam NSTEP_SCHED = (`TQ_NCH_FULL + `TQ_NNE_FULL + NREF - 1) / NREF;
   localparam KEY_W = `TQ_PT_W;
   localparam META_W = `TQ_REGION_W + 1;
   localparam GROUP_W = $clog2(NGROUP + 1);
@@ -134,14 +135,15 @@ module tq_outsort (
   wire [     GROUP_W-1:0] pick_group;
 
   tq_outsort_rank #(
-      .NCAND  (NCAND),
-      .NSLOT  (NSLOT),
-      .NLANE  (NLANE),
-      .NREF   (NREF),
-      .KEY_W  (KEY_W),
-      .DATA_W (DATA_W),
-      .META_W (META_W),
-      .GROUP_W(GROUP_W)
+      .NCAND    (NCAND),
+      .NSLOT    (NSLOT),
+      .NLANE    (NLANE),
+      .NREF     (NREF),
+      .NSTEP_MIN(NSTEP_SCHED),
+      .KEY_W    (KEY_W),
+      .DATA_W   (DATA_W),
+      .META_W   (META_W),
+      .GROUP_W  (GROUP_W)
   ) u_rank (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -8,6 +8,7 @@ module tq_outsort_rank #(
     parameter NSLOT = 18,
     parameter NLANE = 3,
     parameter NREF = 7,
+    parameter NSTEP_MIN = 1,
     parameter KEY_W = 14,
     parameter DATA_W = 35,
     parameter META_W = 4,
@@ -34,7 +35,10 @@ module tq_outsort_rank #(
   // ===========================================================================
   // Sizes
   // ===========================================================================
-  localparam NSTEP = (NCAND + NREF - 1) / NREF;
+  // NSTEP_MIN keeps the full-size step count, and so the latency, when the
+  // capacities are reduced
+  localparam NSTEP_CAND = (NCAND + NREF - 1) / NREF;
+  localparam NSTEP = (NSTEP_CAND > NSTEP_MIN) ? NSTEP_CAND : NSTEP_MIN;
   localparam NPAD = NSTEP * NREF;
   localparam STEP_W = (NSTEP > 1) ? $clog2(NSTEP) : 1;
   localparam IDX_W = $clog2(NPAD + 1);
@@ -42,9 +46,15 @@ module tq_outsort_rank #(
   localparam POP_W = $clog2(NREF + 1);
   localparam integer LAST_STEP = NSTEP - 1;
   localparam [STEP_W-1:0] STEP_LAST = LAST_STEP[STEP_W-1:0];
-  localparam [RANK_W-1:0] SLOT_COUNT = NSLOT[RANK_W-1:0];
   localparam [IDX_W-1:0] REF_COUNT = NREF[IDX_W-1:0];
-  localparam [RANK_W-1:0] LANE_COUNT = NLANE[RANK_W-1:0];
+
+  // A slot number reaches the last group's base plus the lanes, which can
+  // exceed the rank range at reduced capacities. The spare top bit keeps the
+  // zero extension of a rank legal at every size.
+  localparam GROUP_SLOT_W = $clog2((1 << GROUP_W) * NLANE);
+  localparam SEL_W = ((RANK_W > GROUP_SLOT_W) ? RANK_W : GROUP_SLOT_W) + 1;
+  localparam [SEL_W-1:0] LANE_COUNT = NLANE[SEL_W-1:0];
+  localparam [SEL_W-1:0] SLOT_COUNT = NSLOT[SEL_W-1:0];
 
   // ===========================================================================
   // Region under compare
@@ -223,11 +233,19 @@ module tq_outsort_rank #(
   // ===========================================================================
   // Ranked region out
   // ===========================================================================
-  reg [       NCAND-1:0] elig_out_reg;
-  reg [ NCAND*KEY_W-1:0] key_out_reg;
-  reg [NCAND*DATA_W-1:0] data_out_reg;
-  reg [      META_W-1:0] meta_out_reg;
-  reg [      RANK_W-1:0] trunc_reg;
+  reg  [       NCAND-1:0] elig_out_reg;
+  reg  [ NCAND*KEY_W-1:0] key_out_reg;
+  reg  [NCAND*DATA_W-1:0] data_out_reg;
+  reg  [      META_W-1:0] meta_out_reg;
+  reg  [      RANK_W-1:0] trunc_reg;
+  wire [       SEL_W-1:0] count_wide;
+  // the excess never passes the candidate count, so its top bits stay zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [       SEL_W-1:0] trunc_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign count_wide = {{(SEL_W - RANK_W) {1'b0}}, count_sum};
+  assign trunc_wide = (count_wide > SLOT_COUNT) ? count_wide - SLOT_COUNT : {SEL_W{1'b0}};
 
   always @(posedge clk) begin
     if (acc_finish) begin
@@ -236,7 +254,7 @@ module tq_outsort_rank #(
       key_out_reg  <= key_reg;
       data_out_reg <= data_reg;
       meta_out_reg <= meta_reg;
-      trunc_reg    <= (count_sum > SLOT_COUNT) ? count_sum - SLOT_COUNT : {RANK_W{1'b0}};
+      trunc_reg    <= trunc_wide[RANK_W-1:0];
     end
   end
 
@@ -250,18 +268,19 @@ module tq_outsort_rank #(
   // ===========================================================================
   // Slot select, one group of NLANE slots
   // ===========================================================================
-  wire [RANK_W-1:0] group_base;
+  wire [SEL_W-1:0] group_base;
 
-  assign group_base = {{(RANK_W - GROUP_W) {1'b0}}, group} * LANE_COUNT;
+  assign group_base = {{(SEL_W - GROUP_W) {1'b0}}, group} * LANE_COUNT;
 
   genvar s;
   generate
     for (s = 0; s < NLANE; s = s + 1) begin : g_lane
-      localparam [RANK_W-1:0] OFFSET = s[RANK_W-1:0];
-      wire [RANK_W-1:0] slot;
+      localparam [SEL_W-1:0] OFFSET = s[SEL_W-1:0];
+      wire [SEL_W-1:0] slot;
       assign slot = group_base + OFFSET;
       for (a = 0; a < NCAND; a = a + 1) begin : g_hit
-        assign lane_sel[s*NCAND+a] = elig_out_reg[a] & (rank_reg[a*RANK_W+:RANK_W] == slot);
+        wire [SEL_W-1:0] rank = {{(SEL_W - RANK_W) {1'b0}}, rank_reg[a*RANK_W+:RANK_W]};
+        assign lane_sel[s*NCAND+a] = elig_out_reg[a] & (rank == slot);
       end
       assign lane_valid[s] = |lane_sel[s*NCAND+:NCAND];
     end

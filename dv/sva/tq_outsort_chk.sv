@@ -7,14 +7,15 @@
 // Ranking core
 // =============================================================================
 module tq_outsort_rank_chk #(
-    parameter NCAND   = 49,
-    parameter NSLOT   = 18,
-    parameter NLANE   = 3,
-    parameter NREF    = 7,
-    parameter KEY_W   = 14,
-    parameter DATA_W  = 35,
-    parameter META_W  = 4,
-    parameter GROUP_W = 3
+    parameter NCAND     = 49,
+    parameter NSLOT     = 18,
+    parameter NLANE     = 3,
+    parameter NREF      = 7,
+    parameter NSTEP_MIN = 1,
+    parameter KEY_W     = 14,
+    parameter DATA_W    = 35,
+    parameter META_W    = 4,
+    parameter GROUP_W   = 3
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -34,7 +35,8 @@ module tq_outsort_rank_chk #(
     input logic [$clog2(NCAND+1)-1:0] trunc
 );
 
-  localparam int NSTEP = (NCAND + NREF - 1) / NREF;
+  localparam int NSTEP_CAND = (NCAND + NREF - 1) / NREF;
+  localparam int NSTEP = (NSTEP_CAND > NSTEP_MIN) ? NSTEP_CAND : NSTEP_MIN;
   localparam int LAT = NSTEP + 2;
   localparam int CNT_W = $clog2(NCAND + 1);
   localparam int NGROUP = NSLOT / NLANE;
@@ -177,14 +179,15 @@ module tq_outsort_rank_chk #(
 endmodule
 
 bind tq_outsort_rank tq_outsort_rank_chk #(
-    .NCAND  (NCAND),
-    .NSLOT  (NSLOT),
-    .NLANE  (NLANE),
-    .NREF   (NREF),
-    .KEY_W  (KEY_W),
-    .DATA_W (DATA_W),
-    .META_W (META_W),
-    .GROUP_W(GROUP_W)
+    .NCAND    (NCAND),
+    .NSLOT    (NSLOT),
+    .NLANE    (NLANE),
+    .NREF     (NREF),
+    .NSTEP_MIN(NSTEP_MIN),
+    .KEY_W    (KEY_W),
+    .DATA_W   (DATA_W),
+    .META_W   (META_W),
+    .GROUP_W  (GROUP_W)
 ) u_rank_chk (.*);
 
 // =============================================================================
