@@ -81,3 +81,24 @@ pnr:
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Gate level
+# -----------------------------------------------------------------------------
+# The reduced netlist of make pnr, simulated in Icarus on the ASAP7 cell models.
+# BLOCK picks the block, tq_pfc by default.
+GATES_HOME_tq_pfc    = $(abspath $(BUILD)/gates)
+GATES_HOME_tq_jetmet = $(abspath $(BUILD)/gates_jm)
+GATES_RUN_tq_pfc     = dv/gates/run_gates.py
+GATES_RUN_tq_jetmet  = dv/gates/run_jm_gates.py
+GATES_HOME           = $(GATES_HOME_$(BLOCK))
+GATES_NET            = $(GATES_HOME)/results/asap7/$(BLOCK)/base/1_2_yosys.v
+
+.PHONY: gates
+
+gates:
+	$(if $(GATES_RUN_$(BLOCK)),,$(error make gates has no netlist run for BLOCK=$(BLOCK)))
+	$(MAKE) -C $(FLOW_HOME) --no-print-directory DESIGN_CONFIG=$(abspath syn/$(BLOCK)/config.mk) \
+	        RTL_DIR=$(abspath $(RTL)) WORK_HOME=$(GATES_HOME) TQ_SIZE=reduced TQ_UNIT= synth
+	$(PYTHON) $(GATES_RUN_$(BLOCK)) $(GATES_NET) --build $(GATES_HOME)/sim \
+	        --flow-home $(FLOW_HOME)

@@ -15,7 +15,11 @@ ROOT = pathlib.Path(__file__).resolve().parents[1]
 BUILD = ROOT / "build"
 TIMEOUT = 1800
 TARGET = 90.0
-COVER_MODULE = "tq_pfc_cover"
+# cover modules and the RTL files of each block
+BLOCKS = {
+    "tq_pfc": ("tq_pfc_cover", re.compile(r"^tq_(?!jm_|jetmet)")),
+    "tq_jetmet": ("tq_jetmet_cover", re.compile(r"^tq_(jm_|jetmet)")),
+}
 
 # Benches that must exist; any other dv/unit/*/tb_*.py found is run as well
 REQUIRED = [
@@ -24,8 +28,20 @@ REQUIRED = [
     "dv/unit/puppi/tb_puppi.py",
     "dv/unit/outsort/tb_outsort.py",
     "dv/top/tb_top.py",
+    "dv/top/tb_reduced.py",
+    "dv/top_jm/tb_jetmet.py",
+    "dv/top_jm/tb_jm_reduced.py",
+    "dv/top_jm/tb_chain.py",
 ]
 MODEL = "dv/model/test_model.py"
+
+# The layout capacities build other logic than the full size, so those
+# benches run without coverage and stay out of the full-size figures. The
+# chain repeats the two blocks' own top-level benches and runs without it too.
+REDUCED = "dv/top/tb_reduced.py"
+NO_COVERAGE = (REDUCED, "dv/top_jm/tb_jm_reduced.py", "dv/top_jm/tb_chain.py")
+TOP = ["dv/top/tb_top.py", REDUCED, "dv/top_jm/tb_jetmet.py", "dv/top_jm/tb_jm_reduced.py",
+       "dv/top_jm/tb_chain.py"]
 
 
 # -----------------------------------------------------------------------------
@@ -34,7 +50,7 @@ MODEL = "dv/model/test_model.py"
 def bench_list():
     found = sorted(str(p.relative_to(ROOT)) for p in ROOT.glob("dv/unit/*/tb_*.py"))
     unit = [b for b in found if b not in REQUIRED]
-    return [b for b in REQUIRED if b.startswith("dv/unit/")] + unit + ["dv/top/tb_top.py"]
+    return [b for b in REQUIRED if b.startswith("dv/unit/")] + unit + TOP
 
 
 def run(command, log, env):
@@ -106,8 +122,8 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
-def cover_points(merged):
-    """Hit counts of the named cover properties of COVER_MODULE in a coverage file."""
+def cover_points(merged, module):
+    """Hit counts of the named cover properties of a cover module in a coverage file."""
     points = {}
     for line in merged.read_text(errors="replace").splitlines():
         match = re.match(r"C '(.*)' (\d+)$", line)
@@ -115,23 +131,23 @@ def cover_points(merged):
             continue
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01")[1:]
                       if "\x02" in item)
-        if fields.get("page") != f"v_user/{COVER_MODULE}":
+        if fields.get("page") != f"v_user/{module}":
             continue
         name = fields.get("o", "")
         points[name] = points.get(name, 0) + int(match.group(2))
     return points
 
 
-def cover_report(merged):
-    points = cover_points(merged)
+def cover_report(merged, module):
+    points = cover_points(merged, module)
     if not points or "" in points:
-        print(f"coverage: FAIL, no named cover points of {COVER_MODULE} in {merged.relative_to(ROOT)}")
+        print(f"coverage: FAIL, no named cover points of {module} in {merged.relative_to(ROOT)}")
         return 1
     for name, count in sorted(points.items()):
         print(f"coverage: cover {name:28} {count:8}  {'hit' if count else 'NOT HIT'}")
     missed = sorted(name for name, count in points.items() if not count)
     if missed:
-        print(f"coverage: FAIL, cover points not hit: {', '.join(missed)}")
+        print(f"coverage: FAIL, cover points of {module} not hit: {', '.join(missed)}")
     return 1 if missed else 0
 
 
@@ -151,36 +167,42 @@ def coverage_report(store):
     files = summarize(info)
 
     # every RTL file with procedural code must appear, since only that carries
-    # coverage points (tq_pfc.v holds instances and wires alone)
+    # coverage points (the top levels hold instances and wires alone)
     sources = sorted(p.name for p in (ROOT / "rtl").glob("tq_*.v")
                      if re.search(r"\balways\b", p.read_text()))
     missing = [name for name in sources if name not in files]
     if missing:
         print(f"coverage: FAIL, no coverage data for {', '.join(missing)}")
         return 1
-    totals = {"line": [0, 0], "branch": [0, 0]}
-    print(f"coverage: {'file':24} {'lines':>15} {'branches':>15}")
-    for name, counts in sorted(files.items()):
-        row = []
-        for kind in ("line", "branch"):
-            total, hit = counts[kind]
-            totals[kind][0] += total
-            totals[kind][1] += hit
-            row.append(f"{hit:5}/{total:5} {percent(hit, total):5.1f}%" if total else f"{'-':>17}")
-        print(f"coverage: {name:24} {row[0]} {row[1]}")
+
     failed = 0
-    for kind in ("line", "branch"):
-        total, hit = totals[kind]
-        if total == 0:
-            print(f"coverage: FAIL, no {kind} data for rtl/ in {info.relative_to(ROOT)}")
-            failed = 1
-            continue
-        figure = percent(hit, total)
-        verdict = "met" if figure >= TARGET else "UNMET"
-        failed |= figure < TARGET
-        print(f"coverage: {kind:6} {hit:6} of {total:6}  {figure:5.1f} %  "
-              f"target {TARGET:.0f} %  {verdict}")
-    failed |= cover_report(merged)
+    for block, (module, pattern) in BLOCKS.items():
+        totals = {"line": [0, 0], "branch": [0, 0]}
+        print(f"coverage: {block}")
+        print(f"coverage: {'file':24} {'lines':>15} {'branches':>15}")
+        for name, counts in sorted(files.items()):
+            if not pattern.match(name):
+                continue
+            row = []
+            for kind in ("line", "branch"):
+                total, hit = counts[kind]
+                totals[kind][0] += total
+                totals[kind][1] += hit
+                row.append(f"{hit:5}/{total:5} {percent(hit, total):5.1f}%" if total
+                           else f"{'-':>17}")
+            print(f"coverage: {name:24} {row[0]} {row[1]}")
+        for kind in ("line", "branch"):
+            total, hit = totals[kind]
+            if total == 0:
+                print(f"coverage: FAIL, no {kind} data for {block} in {info.relative_to(ROOT)}")
+                failed = 1
+                continue
+            figure = percent(hit, total)
+            verdict = "met" if figure >= TARGET else "UNMET"
+            failed |= figure < TARGET
+            print(f"coverage: {block} {kind:6} {hit:6} of {total:6}  {figure:5.1f} %  "
+                  f"target {TARGET:.0f} %  {verdict}")
+        failed |= cover_report(merged, module)
     print(f"coverage: annotated sources in {(store.parent / 'annotated').relative_to(ROOT)}")
     return failed
 
@@ -225,10 +247,17 @@ def main():
         if not (ROOT / bench).is_file():
             continue
         log = logs / (pathlib.Path(bench).stem + ".log")
-        status, seconds = run([sys.executable, bench], log, env)
+        bench_env = env
+        if options.coverage and bench in NO_COVERAGE:
+            bench_env = dict(env)
+            del bench_env["TQ_COVERAGE"]
+            bench_env["TQ_BUILD_DIR"] = str(BUILD / "cov" / pathlib.Path(bench).stem)
+        status, seconds = run([sys.executable, bench], log, bench_env)
         report(status, bench, log, seconds)
         failed += status != "pass"
         passed += status == "pass"
+        if options.coverage and bench in NO_COVERAGE:
+            continue
         if options.coverage and not collect(bench, store):
             print(f"coverage: FAIL, {bench} left no coverage data")
             failed += 1

@@ -10,7 +10,7 @@ import pytest
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
-from tqmodel import Config, EventSpec, Model, build_trace, obj  # noqa: E402
+from tqmodel import FULL, Config, EventSpec, Model, Sizes, build_trace, obj  # noqa: E402
 from tqmodel import algo, config, geom, words  # noqa: E402
 from tqmodel.gen import EventGen  # noqa: E402
 from tqmodel import metrics  # noqa: E402
@@ -206,6 +206,81 @@ def test_truncation_order():
     assert kept[1:4] == [(50, 1, 0), (50, 1, 1), (50, 1, 2)]
     assert kept[-1] == (50, 7, 2)
     assert record["drops"]["trk"] == 2 and record["in_trunc"] == 1
+
+
+# -----------------------------------------------------------------------------
+# Reduced capacities
+# -----------------------------------------------------------------------------
+REDUCED = Sizes(ntrk=6, nhad=4, nem=4, nmu=1, nch=6, nne=8)
+
+
+def test_sizes_rules():
+    assert Sizes.from_defines("-DTQ_NTRK=6 -DTQ_NCH=6 -DTQ_NHAD=4 -DTQ_NEM=4 -DTQ_NMU=1 "
+                              "-DTQ_NNE=8") == REDUCED
+    assert Sizes.from_defines("") == FULL and FULL.capacity == algo.CAPACITY
+    assert REDUCED.defines()[0] == "-DTQ_NTRK=6" and REDUCED.max_candidates == 14
+    with pytest.raises(ValueError):
+        Sizes(ntrk=6)
+    with pytest.raises(ValueError):
+        Sizes(nhad=4, nem=4)
+    with pytest.raises(ValueError):
+        Sizes.from_defines("-DTQ_NOUT=9")
+
+
+def test_reduced_truncation():
+    # eight tracks and two muons in region 4, the lowest pT beyond six dropped
+    tracks = [[], [], []]
+    for k in range(8):
+        tracks[k % 3].append(obj(40 + 10 * (k % 4), 288 + 20 * k, 0, cycle=1 + k // 3))
+    event = EventSpec(trk=tracks, mu=[[obj(30, 600, 40, cycle=1), obj(31, 600, -40, cycle=2)]])
+    trace = build_trace([event], orbit_len=4)
+    record = Model(sizes=REDUCED).run(trace).events[0]
+    info = region_of(record, 4)
+    kept = [(o["pt"], o["cycle"], o["link"]) for o in info["lists"]["trk"]]
+    assert kept == [(70, 2, 0), (70, 3, 1), (60, 1, 2), (60, 3, 0), (50, 1, 1), (50, 2, 2)]
+    assert [o["pt"] for o in info["lists"]["mu"]] == [31]
+    assert record["drops"] == {"trk": 2, "had": 0, "em": 0, "mu": 1}
+    assert record["in_trunc"] == 1
+    assert len(info["charged"]) == 6 and len(info["neutral"]) == 8
+
+
+def test_reduced_slots_and_ranks():
+    # A 20 GeV hadron and a 20 GeV EM cluster 40 LSB from the track give the
+    # neutral hadron in slot 0 and the photon in slot N_had = 4, so the global
+    # indices are 6 and 10. Both weigh 255 and tie with the track at pT 79.
+    event = EventSpec(trk=[[obj(79, 288, 0)], [], []], had=[[obj(80, 288, 40)], []],
+                      em=[[obj(80, 288, -40)], []])
+    cfg = Config(c_med=-512, c_irms=255)
+    trace = build_trace([event], orbit_len=4)
+    record = Model(cfg, sizes=REDUCED).run(trace).events[0]
+    info = region_of(record, 4)
+    assert [n is not None for n in info["neutral_link"]] == [True, False, False, False,
+                                                             True, False, False, False]
+    assert info["neutral_link"][4]["id"] == words.ID_PHOTON
+    # q = 6241, d = 1600: m_q 195, f 36, RECIP 163, term 31785 >> 1, alpha 125, x 2538
+    for slot in (0, 4):
+        assert info["puppi"][slot]["acc"] == 15892 and info["puppi"][slot]["alpha"] == 125
+        assert info["puppi"][slot]["weight"] == 255
+    assert [(c["pt"], c["id"]) for c in info["ranked"]] == [
+        (79, words.ID_CH_HAD), (79, words.ID_NE_HAD), (79, words.ID_PHOTON)]
+    assert algo.rank_region(info["charged"], info["neutral"], REDUCED)[1] == 0
+
+
+def test_reduced_never_truncates_output():
+    gen = EventGen(21)
+    events = [gen.at_capacity(REDUCED.capacity) for _ in range(4)] + [gen.full(), gen.overflow()]
+    trace = build_trace(events, gaps=np.random.default_rng(22))
+    result = Model(sizes=REDUCED).run(trace)
+    for record in result.events[:len(events)]:
+        for info in record["regions"]:
+            assert all(len(info["lists"][k]) <= REDUCED.capacity[k] for k in REDUCED.capacity)
+            assert len(info["charged"]) == len(info["lists"]["trk"])
+            assert len(info["ranked"]) <= 14 and info["out_trunc"] == 0
+    for record in result.events[:4]:
+        assert not any(record["drops"].values())
+        assert all({k: len(v) for k, v in info["lists"].items()} == REDUCED.capacity
+                   for info in record["regions"])
+    assert result.status["out_trunc"] == 0 and result.status["drop_trk"] > 0
 
 
 # -----------------------------------------------------------------------------

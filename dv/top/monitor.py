@@ -5,12 +5,19 @@ STREAM_PREFIX = ("m_pf0", "m_pf1", "m_pf2")
 NPORT = 8
 
 
+def _known(signal):
+    value = signal.value
+    if not value.is_resolvable:
+        raise ValueError(f"{signal._path} is {value}, not known")
+    return value
+
+
 def _bit(signal):
-    return int(signal.value)
+    return int(_known(signal))
 
 
 def _word(signal):
-    return signal.value.to_unsigned()
+    return _known(signal).to_unsigned()
 
 
 class StreamMonitor:

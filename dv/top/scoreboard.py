@@ -290,7 +290,7 @@ def region_candidates(frame, region):
     return out
 
 
-def track_invariant(frame, event, phi_ctr):
+def track_invariant(frame, event, phi_ctr, ntrk=22):
     """Each routed track is a charged candidate once in its region, or accounted for."""
     bad = []
     number = event["number"]
@@ -299,7 +299,7 @@ def track_invariant(frame, event, phi_ctr):
         routed = info["routed"]["trk"]
         kept = info["lists"]["trk"]
         where = f"event {number} region {region}"
-        if len(kept) != min(routed, 22):
+        if len(kept) != min(routed, ntrk):
             bad.append(f"{where}: {len(kept)} tracks kept of {routed} routed")
         cands = region_candidates(frame, region)
         charged = [c for c in cands if c["id"] in ID_CHARGED]

@@ -3,6 +3,7 @@
 # =============================================================================
 import dataclasses
 import pathlib
+import re
 import sys
 
 import numpy as np
@@ -14,7 +15,7 @@ ROOT = HERE.parents[1]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "common"))
 
-from tqmodel import Config, EventSpec, Model, build_trace, obj, words  # noqa: E402
+from tqmodel import FULL, Config, EventSpec, Model, Sizes, build_trace, obj, words  # noqa: E402
 
 import drivers  # noqa: E402
 import scoreboard as sb  # noqa: E402
@@ -23,7 +24,7 @@ from monitor import StatusMonitor, StreamMonitor  # noqa: E402
 FRAME = 48
 LATENCY = 133
 LEAD = 10
-CAPACITY = {"trk": 22, "had": 15, "em": 12, "mu": 2}
+CAPACITY = FULL.capacity
 STATUS_SCALARS = ("drop_trk", "drop_had", "drop_em", "drop_mu", "out_trunc", "vtx_missing",
                   "vtx_late", "vtx_unmatched", "vtx_dup", "out_of_sector")
 
@@ -404,12 +405,19 @@ def _set_field(cfg, name, value):
 # Environment
 # =============================================================================
 class TopEnv:
-    """One trace through the block, compared beat by beat with the model."""
+    """One trace through the block, compared beat by beat with the model.
 
-    def __init__(self, dut, trace, cfg=None, accesses=()):
+    sizes are the region capacities the block was built with. With probes
+    False the status strobes inside the top level are not read, for a
+    netlist that no longer has them.
+    """
+
+    def __init__(self, dut, trace, cfg=None, accesses=(), sizes=FULL, probes=True):
         self.dut = dut
         self.log = dut._log
         self.cfg = cfg or Config()
+        self.sizes = sizes
+        self.probes = probes
         if getattr(trace, "writes", None):
             raise ValueError("configuration reaches the block as register accesses, "
                              "not as model writes")
@@ -437,7 +445,8 @@ class TopEnv:
             self.link_trace.n_cycles = end
             self.plan = RegisterPlan(accesses, self.link_trace)
         self.trace = self.plan.model_trace()
-        self.result = Model(Config(), mode="bit").run(self.trace, writes=self.plan.writes)
+        self.result = Model(Config(), mode="bit", sizes=self.sizes).run(
+            self.trace, writes=self.plan.writes)
         self.plan.expect_reads(self.result, self.trace)
 
     def fail(self, text):
@@ -455,7 +464,7 @@ class TopEnv:
         self.apb = drivers.apb_master(dut)
         self.driver = drivers.LinkDriver(dut, self.link_trace)
         self.streams = StreamMonitor(dut)
-        self.status = StatusMonitor(dut)
+        self.status = StatusMonitor(dut) if self.probes else None
         self.bus = drivers.ApbMonitor(dut)
         self.board = sb.Scoreboard(self.result.frames, self.log)
         await drivers.initial_reset(dut, self.driver)
@@ -481,9 +490,10 @@ class TopEnv:
                 await ReadOnly()
                 if cycle < trace.n_cycles:
                     self.board.check(cycle, self.streams.sample())
-                    self.status.sample(cycle)
+                    if self.probes:
+                        self.status.sample(cycle)
                 self.bus.sample(cycle)
-                if cycle in presets:
+                if cycle in presets and self.probes:
                     self.status.clear()
                 for access in queue.get(cycle, []):
                     self.send(access)
@@ -543,13 +553,14 @@ class TopEnv:
             phi_ctr = event["cfg"].phi_ctr
             for text in sb.frame_invariants(frame, phi_ctr):
                 self.fail(text)
-            for text in sb.track_invariant(frame, event, phi_ctr):
+            for text in sb.track_invariant(frame, event, phi_ctr, self.sizes.ntrk):
                 self.fail(text)
             for text in sb.neutral_invariant(frame, event, phi_ctr):
                 self.fail(text)
 
-        self.check_event_status()
-        self.check_counters()
+        if self.probes:
+            self.check_event_status()
+            self.check_counters()
 
         self.check_bus()
 
@@ -682,9 +693,9 @@ class TopEnv:
 
 
 async def run_events(dut, events, orbit_len=594, gaps_seed=None, resets=(), presets=(),
-                     apb_after=(), cfg=None, bx0=0, accesses=(), lead=None):
+                     apb_after=(), cfg=None, bx0=0, accesses=(), lead=None, sizes=FULL):
     trace = event_trace(events, orbit_len, gaps_seed, resets, presets, cfg, bx0, lead)
-    env = TopEnv(dut, trace, cfg, accesses)
+    env = TopEnv(dut, trace, cfg, accesses, sizes)
     await env.run(apb_after=apb_after)
     return env
 
@@ -727,6 +738,18 @@ def set_orbits(trace, lengths, bx0=0):
         trace.bx[number] = bx
         pos += 1
     return trace
+
+
+def layout_sizes(path=ROOT / "syn" / "tq_pfc" / "config.mk"):
+    """Region capacities of the reduced build that make pnr lays out."""
+    text = pathlib.Path(path).read_text().replace("\\\n", " ")
+    block = re.search(r"^ifeq \(\$\(TQ_SIZE\),reduced\)\n(.*?)^endif", text, re.M | re.S)
+    if block is None or "VERILOG_DEFINES" not in block.group(1):
+        raise ValueError(f"no reduced VERILOG_DEFINES in {path}")
+    sizes = Sizes.from_defines(block.group(1))
+    if sizes == FULL:
+        raise ValueError(f"reduced VERILOG_DEFINES in {path} give the full size")
+    return sizes
 
 
 def generator(seed):

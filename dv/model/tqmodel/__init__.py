@@ -43,8 +43,9 @@ Every object dict carries its truth in "pv", the fraction of its pT that
 comes from the primary vertex.
 """
 
-from .config import Config
+from .config import FULL, Config, Sizes
 from .model import Frame, Model, Result
 from .trace import EventSpec, Trace, build_trace, obj
 
-__all__ = ["Config", "EventSpec", "Frame", "Model", "Result", "Trace", "build_trace", "obj"]
+__all__ = ["FULL", "Config", "EventSpec", "Frame", "Model", "Result", "Sizes", "Trace",
+           "build_trace", "obj"]

@@ -4,16 +4,16 @@
 import math
 
 from . import geom
-from .config import LOG2, RECIP
+from .config import FULL, LOG2, NOUT, RECIP
 from .words import (ID_CH_HAD, ID_ELECTRON, ID_MUON, ID_NE_HAD, ID_PHOTON, PT_MAX)
 
-NTRK = 22
-NHAD = 15
-NEM = 12
-NMU = 2
-NNE = NHAD + NEM
-NOUT = 18
-CAPACITY = {"trk": NTRK, "had": NHAD, "em": NEM, "mu": NMU}
+# full-size build
+NTRK = FULL.ntrk
+NHAD = FULL.nhad
+NEM = FULL.nem
+NMU = FULL.nmu
+NNE = FULL.nne
+CAPACITY = FULL.capacity
 ACC_MAX = (1 << 36) - 1
 
 
@@ -43,20 +43,23 @@ def res_lookup(cfg, pt):
 # -----------------------------------------------------------------------------
 # Linking
 # -----------------------------------------------------------------------------
-def link_region(trk, had, em, mu, cfg):
-    """Charged candidates (one per track) and 27 neutral slots of one region.
+def link_region(trk, had, em, mu, cfg, sizes=FULL):
+    """Charged candidates (one per track) and the neutral slots of one region.
 
     trk, had, em and mu are the region's lists after truncation, each entry a
     dict with pt, eta, phi (region-local), core and, for tracks, z0.
     """
     ntrk = len(trk)
+    for kind, items in (("trk", trk), ("had", had), ("em", em), ("mu", mu)):
+        if len(items) > sizes.capacity[kind]:
+            raise ValueError(f"{len(items)} {kind} entries, capacity {sizes.capacity[kind]}")
 
-    # muons
+    # muons, the lower index keeping a shared track
     muon_track = [None] * len(mu)
     for m, muon in enumerate(mu):
-        muon_track[m] = _closest(muon, trk, cfg.r_mu)
-    if len(mu) == 2 and muon_track[0] is not None and muon_track[0] == muon_track[1]:
-        muon_track[1] = None
+        track = _closest(muon, trk, cfg.r_mu)
+        if track not in muon_track:
+            muon_track[m] = track
     is_muon = [False] * ntrk
     for t in muon_track:
         if t is not None:
@@ -116,14 +119,14 @@ def link_region(trk, had, em, mu, cfg):
         pid = ID_MUON if is_muon[t] else ID_ELECTRON if is_electron[t] else ID_CH_HAD
         charged.append({"index": t, "pt": track["pt"], "eta": track["eta"], "phi": track["phi"],
                         "z0": track["z0"], "core": track["core"], "id": pid, "vtx": 0})
-    neutral = [None] * NNE
+    neutral = [None] * sizes.nne
     for h, pt in enumerate(neutral_had):
         if pt is not None:
             neutral[h] = {"slot": h, "pt": pt, "eta": had[h]["eta"], "phi": had[h]["phi"],
                           "core": had[h]["core"], "id": ID_NE_HAD, "weight": 0}
     for e, pt in enumerate(photon):
         if pt is not None:
-            neutral[NHAD + e] = {"slot": NHAD + e, "pt": pt, "eta": em[e]["eta"],
+            neutral[sizes.nhad + e] = {"slot": sizes.nhad + e, "pt": pt, "eta": em[e]["eta"],
                                  "phi": em[e]["phi"], "core": em[e]["core"],
                                  "id": ID_PHOTON, "weight": 0}
     links = {"muon_track": muon_track, "em_of": em_of, "had_of": had_of,
@@ -203,7 +206,7 @@ def puppi_region(neutral, charged, cfg, region, mode="bit"):
     terms = charged_terms(charged)
     rmin2 = cfg.r_pmin * cfg.r_pmin
     rmax2 = cfg.r_pmax * cfg.r_pmax
-    detail = [None] * NNE
+    detail = [None] * len(neutral)
     for slot, cand in enumerate(neutral):
         if cand is None:
             continue
@@ -247,7 +250,7 @@ def puppi_region(neutral, charged, cfg, region, mode="bit"):
 # -----------------------------------------------------------------------------
 # Output ranking
 # -----------------------------------------------------------------------------
-def rank_region(charged, neutral):
+def rank_region(charged, neutral, sizes=FULL):
     """Ranked core candidates (at most 18) and the truncated count."""
     cands = []
     for cand in charged:
@@ -255,7 +258,7 @@ def rank_region(charged, neutral):
             cands.append((-cand["pt"], cand["index"], cand))
     for slot, cand in enumerate(neutral):
         if cand is not None and cand["core"] and cand["pt"] > 0:
-            cands.append((-cand["pt"], NTRK + slot, cand))
+            cands.append((-cand["pt"], sizes.nch + slot, cand))
     cands.sort(key=lambda item: (item[0], item[1]))
     ranked = [item[2] for item in cands[:NOUT]]
     return ranked, max(0, len(cands) - NOUT)

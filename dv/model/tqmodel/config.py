@@ -3,6 +3,7 @@
 # =============================================================================
 import dataclasses
 import math
+import re
 
 # -----------------------------------------------------------------------------
 # Constant tables
@@ -15,6 +16,7 @@ RES_DEFAULT = [8 + 10 * i for i in range(16)]
 
 MARGIN = 72
 ORBIT_LEN_MIN = 4
+NOUT = 18
 
 
 def _res_default():
@@ -85,3 +87,57 @@ class Config:
         if self.orbit_len < ORBIT_LEN_MIN:
             bad.append("ORBIT_LEN minimum")
         return bad
+
+
+# -----------------------------------------------------------------------------
+# Region capacities
+# -----------------------------------------------------------------------------
+DEFINES = {"ntrk": "TQ_NTRK", "nhad": "TQ_NHAD", "nem": "TQ_NEM", "nmu": "TQ_NMU",
+           "nch": "TQ_NCH", "nne": "TQ_NNE"}
+
+
+@dataclasses.dataclass(frozen=True)
+class Sizes:
+    """Region list capacities and slot counts of one build of the RTL."""
+
+    ntrk: int = 22
+    nhad: int = 15
+    nem:  int = 12
+    nmu:  int = 2
+    nch:  int = 22
+    nne:  int = 27
+
+    def __post_init__(self):
+        for name in DEFINES:
+            if getattr(self, name) < 1:
+                raise ValueError(f"{name} {getattr(self, name)} below 1")
+        if self.nch != self.ntrk:
+            raise ValueError(f"{self.nch} charged slots for {self.ntrk} tracks")
+        if self.nne != self.nhad + self.nem:
+            raise ValueError(f"{self.nne} neutral slots for {self.nhad} hadronic and "
+                             f"{self.nem} EM clusters")
+
+    @property
+    def capacity(self):
+        return {"trk": self.ntrk, "had": self.nhad, "em": self.nem, "mu": self.nmu}
+
+    @property
+    def max_candidates(self):
+        return self.nch + self.nne
+
+    def defines(self):
+        """Verilog defines of this build, as -D options."""
+        return [f"-D{macro}={getattr(self, name)}" for name, macro in DEFINES.items()]
+
+    @classmethod
+    def from_defines(cls, text):
+        """Sizes from -DTQ_NAME=value options. A name not given keeps its full-size value."""
+        found = dict(re.findall(r"-D(TQ_N[A-Z]+)=(\d+)", text))
+        unknown = set(found) - set(DEFINES.values())
+        if unknown:
+            raise ValueError(f"unknown capacity defines {sorted(unknown)}")
+        fields = {name: int(found[macro]) for name, macro in DEFINES.items() if macro in found}
+        return cls(**fields)
+
+
+FULL = Sizes()

@@ -179,6 +179,38 @@ class EventGen:
             setattr(spec, kind, links)
         return spec
 
+    def at_capacity(self, capacity, vtx_cycle="random", tries=20000):
+        """Every list of every region filled exactly to its capacity, so nothing drops.
+
+        capacity maps each object type to its region capacity. Each object is
+        drawn inside a region still short of its list and kept only when
+        every region it is routed to has room.
+        """
+        spec = self.empty(vtx_cycle)
+        for kind, limit in capacity.items():
+            counts = [0] * geom.NREG
+            objects = []
+            for _ in range(tries):
+                short = [r for r in range(geom.NREG) if counts[r] < limit]
+                if not short:
+                    break
+                region = short[int(self.rng.integers(0, len(short)))]
+                leta = int(self.rng.integers(-geom.EXT_ETA, geom.EXT_ETA))
+                lphi = int(self.rng.integers(-geom.EXT_PHI, geom.EXT_PHI))
+                pt = self._pt(1 + self.rng.exponential(5))
+                z0 = int(np.clip(round(spec.vtx_z0 + self.rng.normal(0, 30)), -512, 511))
+                item = self.obj_at(region, leta, lphi, max(pt, 1), z0)
+                routed = [r for r, _, _, _ in geom.route(item["eta"], item["phi"], self.phi_ctr)]
+                if any(counts[r] >= limit for r in routed):
+                    continue
+                for r in routed:
+                    counts[r] += 1
+                objects.append(item)
+            if min(counts) < limit:
+                raise RuntimeError(f"{kind} lists not filled to {limit} in {tries} draws")
+            self._to_links(spec, kind, objects)
+        return spec
+
     def overflow(self, region=None, vtx_cycle="random"):
         """Every list of one region past its capacity, with repeated pT values."""
         spec = self.empty(vtx_cycle)

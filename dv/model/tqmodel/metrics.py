@@ -22,14 +22,14 @@ def neutral_weights(result, trace=None, skip_trivial=False, core_only=False):
                     continue
                 truth = None
                 if trace is not None:
-                    truth = _truth(trace, event, info, slot)
+                    truth = _truth(trace, event, info, slot, result.sizes.nhad)
                 rows.append((detail["weight_bit"], detail["weight_float"], truth))
     return rows
 
 
-def _truth(trace, event, info, slot):
-    kind = "had" if slot < 15 else "em"
-    index = slot if slot < 15 else slot - 15
+def _truth(trace, event, info, slot, nhad):
+    kind = "had" if slot < nhad else "em"
+    index = slot if slot < nhad else slot - nhad
     record = info["lists"][kind][index]
     source = trace.sources.get((record["port"], event["head"] + record["cycle"]))
     if source is None:

@@ -4,7 +4,7 @@
 import dataclasses
 
 from . import algo, geom, words
-from .config import Config
+from .config import FULL, Config
 from .trace import FRAME, LATENCY, NPORT
 
 PORT_TYPE = ("trk", "trk", "trk", "had", "had", "em", "em", "mu")
@@ -59,6 +59,7 @@ class Result:
     increments: list
     clears: list
     n_cycles: int
+    sizes: object = FULL
 
     def status_at(self, cycle):
         """Counters as seen on cycle, from the increments of earlier cycles."""
@@ -108,14 +109,17 @@ class Model:
     two, drops on cycle 51, missing vertices on cycle 75 and output
     truncation on cycle 126 + 8r. An increment dated after the first
     aresetn cycle of its event is lost. Result.status_at(cycle) sums them.
+
+    sizes gives the region capacities of the build, full size by default.
     """
 
-    def __init__(self, cfg=None, mode="bit", writes=None):
+    def __init__(self, cfg=None, mode="bit", writes=None, sizes=FULL):
         if mode not in ("bit", "float"):
             raise ValueError(mode)
         self.cfg = (cfg or Config()).copy()
         self.mode = mode
         self.writes = list(writes or [])
+        self.sizes = sizes
 
     # -------------------------------------------------------------------------
     # Control: alignment, counters, snapshots
@@ -295,6 +299,7 @@ class Model:
                 routed[region][kind].append(record)
 
         # truncation
+        capacity = self.sizes.capacity
         in_trunc = 0
         drops = {kind: 0 for kind in TYPES}
         regions = []
@@ -305,11 +310,11 @@ class Model:
                 items = sorted(routed[region][kind],
                                key=lambda o: (-o["pt"], o["cycle"], o["link"]))
                 counts[kind] = len(items)
-                excess = len(items) - algo.CAPACITY[kind]
+                excess = len(items) - capacity[kind]
                 if excess > 0:
                     drops[kind] += excess
                     in_trunc = 1
-                lists[kind] = items[:algo.CAPACITY[kind]]
+                lists[kind] = items[:capacity[kind]]
             regions.append({"region": region, "lists": lists, "routed": counts})
         for kind in TYPES:
             if drops[kind]:
@@ -331,7 +336,7 @@ class Model:
             region = info["region"]
             lists = info["lists"]
             charged, neutral, links = algo.link_region(lists["trk"], lists["had"], lists["em"],
-                                                       lists["mu"], cfg)
+                                                       lists["mu"], cfg, self.sizes)
             info["links"] = links
             info["neutral_link"] = [None if n is None else dict(n) for n in neutral]
             algo.associate(charged, z0, cfg)
@@ -339,7 +344,7 @@ class Model:
             info["puppi"] = algo.puppi_region(neutral, charged, cfg, region, self.mode)
             info["neutral"] = neutral
             info["weights"] = [None if n is None else n["weight"] for n in neutral]
-            ranked, truncated = algo.rank_region(charged, neutral)
+            ranked, truncated = algo.rank_region(charged, neutral, self.sizes)
             info["ranked"] = ranked
             info["out_trunc"] = truncated
             if truncated:
@@ -410,6 +415,6 @@ class Model:
                 frames.append(frame)
         log = [item for item in log if item[0] < trace.n_cycles]
         log.sort(key=lambda item: item[0])
-        result = Result(frames, None, events, log, clears, trace.n_cycles)
+        result = Result(frames, None, events, log, clears, trace.n_cycles, self.sizes)
         result.status = result.status_at(trace.n_cycles)
         return result
