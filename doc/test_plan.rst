@@ -15,7 +15,9 @@ top-level test runs with the bound checkers on, and tq_pfc_chk checks the
 output frame, the unit strobe schedule and the configuration epoch of every
 event. Tests are named as ``bench.test``. The top-level benches tb_top,
 tb_config and tb_physics share one build of tq_pfc. SymbiYosys proves the
-fixed latency and the tq_outsort ordering at small sizes.
+fixed latency and the tq_outsort ordering at small sizes (section 7). The
+reduced build that is laid out is simulated at RTL and at gate level
+(section 8).
 
 Cover points are named ``cover property`` statements in tq_pfc_cover, bound
 into tq_pfc. The coverage run reads their counts from the merged coverage
@@ -55,11 +57,11 @@ Latency is constant                            tq_pfc_chk a_header_period and a_
                                                tq_ctrl_latency_chk, latency.sby,
                                                outsort_frame.sby
 Each routed track is one charged candidate     tq_link_chk a_charged_per_track,
-per region, or is counted as truncated         tq_outsort_chk a_once_or_truncated,
+per region, or is counted as truncated         tq_outsort_rank_chk a_once_or_truncated,
                                                outsort.sby, tb_top.test_overflow
 Neutral residuals are never negative           tq_link_chk a_neutral_record,
                                                tb_physics.test_link_track_above_calo
-Output pT is non-increasing within a region    tq_outsort_chk a_pt_order, outsort.sby,
+Output pT is non-increasing within a region    tq_outsort_rank_chk a_pt_order, outsort.sby,
                                                tb_outsort.ties_and_wrap
 =============================================  ===============================================
 
@@ -91,9 +93,12 @@ Output ranking, truncation and frame       tb_outsort.back_to_back_events,      
                                            tb_top.test_empty_events                       c_frame_empty
 Staged configuration and epochs            tb_config.test_every_item_between_orbits,      c_epoch_flip
                                            tb_config.test_pending_commit,
+                                           tb_config.test_snapshot_cycle_writes,
                                            tb_ctrl.test_snapshot_epoch
 Status counters and sticky errors          tb_config.test_counter_clear_meets_increment,
                                            tb_ctrl_count.saturation
+Identification and release registers       tb_config.test_version,
+                                           tb_ctrl.test_apb_registers
 =========================================  =============================================  ====================
 
 5 Corner cases
@@ -153,3 +158,86 @@ Reset in traffic in every unit             tb_ingress.test_reset_in_traffic,
                                            tb_puppi.reset_mid_traffic,
                                            tb_outsort.reset_mid_frame
 =========================================  =============================================  ====================
+
+7 Proofs
+========
+
+make formal runs every SymbiYosys harness under dv/formal and the
+equivalence proofs of retired mutants under dv/mutants/equivalence, and
+passes only when every task reports PASS. The harnesses of tq_pfc are listed
+below. The tq_jetmet harnesses, which the same target runs, are listed in
+the tq_jetmet test plan.
+
+==================  ==============================================================  ================================
+Harness             Property                                                        Engine and depth
+==================  ==============================================================  ================================
+latency.sby         Every tq_ctrl strobe and the output header of an event come at  k-induction, depth 4, unbounded
+                    their fixed cycles after the event's header, with its tag, BX
+                    and orbit flag, and nothing comes in their place otherwise.
+                    The next header follows exactly one frame later
+outsort_frame.sby   The tq_outsort output frame has its header, beats and tlast on  abc pdr, unbounded
+                    their cycles for any region contents, with the ranking core
+                    cut out
+outsort.sby         The ranking core at 5 candidates over 3 and 4 slots has a       k-induction, depth 12, unbounded
+                    fixed latency, places each candidate of rank below the slot
+                    count exactly once in its own slot, counts the rest as
+                    truncated, and packs the slots in pT non-increasing order
+m12.sby             Mutant m12 is equivalent to the product, because the routed     abc pdr, unbounded
+                    counts of tq_ingress are never read while they hold a value
+                    loaded by reset
+m23.sby             Mutant m23 is equivalent to the product inside tq_pfc, because  abc pdr, unbounded
+                    with tq_ctrl driving tq_vtxassoc the table entry of every
+                    vtx_rel is set
+==================  ==============================================================  ================================
+
+Mutant m34 is proved equivalent with eqy (m34.eqy) against the mutant copy
+that the mutant run leaves in the build folder, so it is run by hand after
+``scripts/mutants.py run m34`` and is not part of make formal.
+
+8 Layout capacities and gate level
+==================================
+
+8.1 RTL at the layout capacities
+--------------------------------
+
+tb_reduced builds tq_pfc with the capacities of the reduced build in the
+layout configuration (syn/tq_pfc/config.mk) and runs the model at the same
+capacities. Every test first checks that the simulated lists have those
+capacities, compares every output beat with the model and measures the
+latency of every event. make test runs the bench, and make coverage runs it
+without coverage so that it stays out of the full-size figures. The tests
+are listed below.
+
+==============================  ==================================================================================
+Test                            Stimulus and checks beyond the model comparison
+==============================  ==================================================================================
+tb_reduced.test_pileup          40 pile-up events with up to 3 jets and random gaps, at least one of them
+                                overflowing a list in the model
+tb_reduced.test_at_capacity     16 events that fill every region list exactly to its capacity, with no drop and
+                                IN_TRUNC clear
+tb_reduced.test_full_links      10 events with 47 objects on every link, every list full, IN_TRUNC set and every
+                                drop counter of the model above zero
+tb_reduced.test_overflow        An overflowing region in each of the six regions, each followed by a pile-up
+                                event, with IN_TRUNC set
+tb_reduced.test_dense_regions   Every output slot that a region can fill at these capacities, with pT ties and a
+                                muon beyond the capacity
+==============================  ==================================================================================
+
+8.2 Gate level
+--------------
+
+make gates synthesizes the reduced build with the synthesis step of the
+OpenROAD flow and simulates the netlist in Icarus on the ASAP7 cell models.
+The run fails when the netlist is older than the RTL or was built with
+other capacities. Each test runs in its own simulation, so both start from
+X. The target runs outside CI. The tests are listed below.
+
+===========================  =====================================================================================
+Test                         Stimulus and checks
+===========================  =====================================================================================
+tb_gates.test_reset_from_x   Every register starts at X. After both resets, with an ID read set up on the first
+                             cycle after them, every control output is known on every cycle of two events, and
+                             the read returns the ID value
+tb_gates.test_events         A pile-up, an at-capacity, an overflowing and a full event, compared beat by beat
+                             with the model, with the latency of every event measured
+===========================  =====================================================================================
