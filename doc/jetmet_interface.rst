@@ -272,7 +272,7 @@ the staging copy of the configuration, the commit and command bits and the
 status of the block. The configuration that the datapath uses lives in two
 banks behind the staging copy and is not visible on APB. The layout is
 also delivered as a C header (sw/tq_jetmet_regs.h), generated from the same
-table as this section.
+table as this section by scripts/gen_regs.py. Every counter resets to zero.
 
 7.1 Bus behaviour
 -----------------
@@ -326,7 +326,7 @@ Offset       Register    Access  Reset       Description
 0x108        JET_THR     ST      0x0000003C  Jet threshold
 0x10C        ETA_MAX     ST      0x00000226  Largest contributing eta magnitude
 0x110        ORBIT_LEN   ST      0x00000252  Orbit length in events
-0x200-0x220  COUNT[i]    W1C     0x00000000  Status counter i, write 1 to bit 0 to clear
+0x200-0x220  COUNT[i]    W1C                 Status counter i, write 1 to bit 0 to clear
 ===========  ==========  ======  ==========  ================================================
 
 The fields of the registers are given in the table below.

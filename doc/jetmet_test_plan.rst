@@ -304,3 +304,20 @@ tb_jetmet.test_back_to_back   20 full events back to back
 The unit benches also build their unit at reduced sizes: tb_jm_cone at 6
 ranks and 4 jets, tb_jm_ingress at 6 and at 4 ranks, and tb_jm_outsort at 4
 and at 3 jets.
+
+9 Gate level
+============
+
+``make gates BLOCK=tq_jetmet`` synthesizes the whole block at the layout
+sizes and simulates the netlist in Icarus on the ASAP7 cell models. It runs
+outside CI. Each test starts from X in its own simulation, and every output
+beat is compared with the model at the layout sizes.
+
+================================  ====================================================================
+Test                              Check
+================================  ====================================================================
+tb_jm_gates.test_reset_from_x     m_jet tvalid, tlast and tuser, pready and pslverr known from the
+                                  cycle after reset, an ID read on the first cycle, then two events
+tb_jm_gates.test_events           Generator, full, 13-seed and pile-up events with status reads,
+                                  latency 150 on every frame
+================================  ====================================================================
