@@ -266,6 +266,7 @@ module tq_puppi (
 
       tq_puppi_acc u_acc (
           .clk  (clk),
+          .rst_n(rst_n),
           .term0(term[0+:ACC_W]),
           .term1(term[ACC_W+:ACC_W]),
           .term2(term[2*ACC_W+:ACC_W]),

@@ -5,6 +5,7 @@
 
 module tq_puppi_acc (
     input  wire                 clk,
+    input  wire                 rst_n,
     input  wire [`TQ_ACC_W-1:0] term0,
     input  wire [`TQ_ACC_W-1:0] term1,
     input  wire [`TQ_ACC_W-1:0] term2,
@@ -32,8 +33,12 @@ module tq_puppi_acc (
   // Accumulate
   assign acc_next = {1'b0, acc_reg} + {1'b0, sum_reg};
 
+  // Cleared by reset although every region loads it first. The netlist
+  // merges the load and the saturating add into shared gates, and an unknown
+  // power-up value would leak through them into the first region's sum.
   always @(posedge clk) begin
-    if (load) acc_reg <= sum_reg;
+    if (!rst_n) acc_reg <= {`TQ_ACC_W{1'b0}};
+    else if (load) acc_reg <= sum_reg;
     else if (add) acc_reg <= acc_next[`TQ_ACC_W] ? ACC_MAX : acc_next[`TQ_ACC_W-1:0];
   end
 
