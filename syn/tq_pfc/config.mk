@@ -76,6 +76,10 @@ endif
 # Floorplan and layout
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION     = 40
+# tq_ingress alone has more pins than a 40 % core has room for on its edges
+ifeq ($(TQ_UNIT),tq_ingress)
+export CORE_UTILIZATION     = 25
+endif
 export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.55
