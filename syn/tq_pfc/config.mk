@@ -76,9 +76,13 @@ endif
 # Floorplan and layout
 # -----------------------------------------------------------------------------
 export CORE_UTILIZATION     = 40
-# tq_ingress alone has more pins than a 40 % core has room for on its edges
+# tq_ingress and tq_vtxassoc alone have more pins than a 40 % core has
+# room for on its edges
 ifeq ($(TQ_UNIT),tq_ingress)
 export CORE_UTILIZATION     = 25
+endif
+ifeq ($(TQ_UNIT),tq_vtxassoc)
+export CORE_UTILIZATION     = 15
 endif
 export CORE_ASPECT_RATIO    = 1
 export CORE_MARGIN          = 2
