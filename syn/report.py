@@ -263,7 +263,8 @@ def pnr_report(block, work):
     for check in ("setup", "hold"):
         flow = metric(finish, "6_report.json", f"finish__timing__{check}__ws")
         ours = min(slacks[check, corner] for corner in ("WC", "BC"))
-        if abs(flow - ours) > 0.01:
+        # the report prints two decimals, so the two figures differ by rounding
+        if abs(flow - ours) > 0.015:
             raise Failure(f"worst {check} slack {ours} ps over WC and BC differs from the "
                           f"flow's finish__timing__{check}__ws {flow} ps")
 
