@@ -1,13 +1,21 @@
 # tarqeq-pfc
 
-tarqeq-pfc is a fixed-latency particle-flow and PUPPI pile-up correlator for
-one detector sector of a Level-1 trigger. It takes up to 108 tracks, 144
-calorimeter clusters and 12 muons per event on eight AXI4-Stream links, links
-them in six eta-phi regions, weights the neutral candidates with PUPPI and
-returns up to 108 pT-sorted candidates per event on three streams. A new event
-arrives every 48 cycles of the 320 MHz clock, and the first output word of
-every event leaves exactly 133 cycles after its input header, whatever the
-occupancy. The RTL is Verilog-2005, and ASAP7 is the reference flow.
+tarqeq-pfc holds two fixed-latency blocks for one detector sector of a
+Level-1 trigger, each with its own top level, on one 320 MHz clock. The RTL is
+Verilog-2005, and ASAP7 is the reference flow.
+
+- tq_pfc, release 1.0, is a particle-flow and PUPPI pile-up correlator. It
+  takes up to 108 tracks, 144 calorimeter clusters and 12 muons per event on
+  eight AXI4-Stream links, links them in six eta-phi regions, weights the
+  neutral candidates with PUPPI and returns up to 108 pT-sorted candidates per
+  event on three streams, 133 cycles after the event's input header.
+- tq_jetmet is a seeded-cone jet and missing-energy finder over tq_pfc's three
+  output streams, or any source that sends the same frame. It returns up to 12
+  jets, px, py, the missing-energy magnitude and angle and sumET per event on
+  one stream, 150 cycles after the event's input header.
+
+Both take a new event every 48 cycles, never apply backpressure, and keep the
+same latency to the cycle for every event, whatever the occupancy.
 
 ```
  s_trk0..2  s_had0..1  s_em0..1  s_mu                         s_vtx
@@ -19,9 +27,23 @@ occupancy. The RTL is Verilog-2005, and ASAP7 is the reference flow.
        ^                ^              ^               ^                ^               ^
        +----------------+--------------+------ tq_ctrl ----------------+---------------+
                          frame, alignment, schedule, configuration banks, APB, status
+
+ s_pf0..2
+     |
+     v
+ +---------------+   fill bank   +------------------------+   +---------------+
+ | tq_jm_ingress |-------------->| tq_jm_cone, 2 engines  |-->| tq_jm_outsort |--> m_jet
+ +---------------+               +------------------------+   +---------------+
+         |                                                            ^
+         +----------------------> tq_jm_met -------------------------+
+         ^                            ^                  ^            ^
+         +----------------------------+--- tq_jm_ctrl ---+------------+
+                        alignment, counters, schedule, banks, APB, status
 ```
 
 ## Features
+
+tq_pfc:
 
 - Eight object links and a vertex link without TREADY, framing and bunch-zero
   alignment checks per port, alignment on a selectable reference port.
@@ -38,31 +60,52 @@ occupancy. The RTL is Verilog-2005, and ASAP7 is the reference flow.
 - pT ranking into 18 fixed slots per region with a fixed tie-break, in a
   fixed 48-beat output frame.
 - APB4 register file with staged configuration, commit at the next orbit
-  start, two snapshot banks selected by a per-event epoch, sticky errors and
-  saturating counters. The C header is `sw/tq_pfc_regs.h`.
+  start, two snapshot banks selected by a per-event epoch, sticky errors,
+  saturating counters and a VERSION register that reads 1.0. The C header is
+  `sw/tq_pfc_regs.h`.
+
+tq_jetmet:
+
+- Frame checks on the three candidate streams, a faulty beat taken as a null
+  word, alignment on the first orbit-start header of s_pf0, and free-running
+  event, BX and orbit counters that give every output header its fields.
+- Two seeded-cone engines alternating by event parity, 12 iterations per
+  event in a 7-cycle loop, each with its own copy of the candidate bank.
+  The seed search carries a valid bit, so empty or claimed slots never seed.
+- Saturating 16-bit jet pT sums, a truncation flag when a seed is left after
+  the 12th iteration, and jets ranked by pT with the iteration as tie-break.
+- px, py and sumET from a generated quarter-wave cos and sin table, and the
+  magnitude and angle of the missing-energy vector from a 16-stage CORDIC.
+- APB4 register file with the staging, commit, snapshot and status rules of
+  tq_pfc, ID, LATENCY and VERSION registers. The C header is
+  `sw/tq_jetmet_regs.h`.
 
 ## Documents
 
 | Document | Content |
 |---|---|
-| `doc/interface.rst` | Ports, link framing, words, output frame, resets, registers |
-| `doc/spec.rst` | Design specification: arithmetic, schedule, tie-breaks |
-| `doc/design_review.rst` | Review findings and the tests that cover them |
-| `doc/test_plan.rst` | Features and corner cases, their tests and cover points |
+| `doc/interface.rst` | tq_pfc ports, link framing, words, output frame, resets, registers |
+| `doc/spec.rst` | tq_pfc design specification: arithmetic, schedule, tie-breaks |
+| `doc/test_plan.rst` | tq_pfc features and corner cases, their tests and cover points |
+| `doc/jetmet_interface.rst` | tq_jetmet ports, frames, words, resets, registers |
+| `doc/jetmet_spec.rst` | tq_jetmet design specification: arithmetic, schedule, tie-breaks |
+| `doc/jetmet_test_plan.rst` | tq_jetmet features and corner cases, their tests and cover points |
+| `doc/design_review.rst` | Review findings of both blocks and the tests that cover them |
 
 ## Layout
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL, shared header `tq_defs.vh`, file lists `*.f`, lint waivers |
-| `dv/model/` | Python reference model (bit-accurate and double precision) and generator |
-| `dv/unit/`, `dv/top/` | cocotb unit and top-level testbenches |
-| `dv/sva/` | Bound SystemVerilog checkers |
+| `rtl/` | RTL, shared headers `tq_defs.vh` and `tq_jm_defs.vh`, file lists `*.f`, lint waivers |
+| `dv/model/` | Python reference models `tqmodel` and `jmmodel` (bit-accurate and double precision) and generators |
+| `dv/unit/`, `dv/top/`, `dv/top_jm/` | cocotb unit benches, tq_pfc and tq_jetmet top-level benches, the chain |
+| `dv/sva/` | Bound SystemVerilog checkers and cover points |
 | `dv/formal/` | SymbiYosys proofs |
-| `dv/mutants/` | Deliberate test bugs and the tests that catch them |
+| `dv/mutants/` | Deliberate test bugs, the tests that catch them and equivalence proofs |
+| `dv/gates/` | Gate-level tests of the synthesized netlists |
 | `dv/tests/cases/` | Directed input cases written by `scripts/gen_cases.py` |
-| `syn/` | OpenROAD flow configuration, constraints, report script |
-| `sw/` | C register header, written by `scripts/gen_regs.py` |
+| `syn/` | OpenROAD flow configuration and constraints per block, report script |
+| `sw/` | C register headers, written by `scripts/gen_regs.py` |
 
 ## Running
 
@@ -74,72 +117,167 @@ make lint elab test formal mutants coverage
 
 It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and
 Python 3.11 with cocotb 2.1, cocotbext-apb, NumPy and pytest. `.ci/run`
-installs the Python packages and runs it. `make synth` and `make pnr` run the
-ASAP7 flow and are not part of it.
+installs the Python packages and runs it. `make synth`, `make pnr` and
+`make gates` run the ASAP7 flow and are not part of it.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on `rtl/tq_pfc.f`, waivers in `rtl/tq_pfc.vlt` |
-| `make elab` | Yosys reads the design and fails on a latch, loop, driver conflict or memory |
-| `make test` | Model self-checks, unit benches and the three top-level test modules |
-| `make formal` | SymbiYosys proofs in `dv/formal/` |
+| `make lint` | Verilator -Wall and slang on `rtl/tq_pfc.f` and `rtl/tq_jetmet.f`, waivers in `rtl/*.vlt` |
+| `make elab` | Yosys reads each block and fails on a latch, loop, driver conflict or memory |
+| `make test` | Model self-checks, unit benches, top-level benches of both blocks at full and layout sizes, the chain |
+| `make formal` | SymbiYosys proofs in `dv/formal/` and the equivalence proofs in `dv/mutants/equivalence/` |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` on a copy of the RTL |
-| `make coverage` | Every bench again with coverage, line and branch figures per file |
-| `make synth` | Full-size synthesis and slow-corner timing on ASAP7 |
+| `make coverage` | Every full-size bench again with coverage, line and branch figures per block |
+| `make synth BLOCK=...` | Full-size synthesis and slow-corner timing on ASAP7 |
+| `make pnr BLOCK=... UNIT=...` | Layout at the layout sizes, one unit's module when `UNIT` is given |
+| `make gates BLOCK=...` | Synthesis at the layout sizes, reset from X and one top-level test on the netlist in Icarus |
 
 ## Measured results
 
 The figures below were measured on the current RTL by the make target named
-in each row.
+in each row, unless a row says otherwise.
+
+### tq_pfc
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| Latency, input header to output header | Constant, at most 192 cycles | 133 cycles for every event of every top-level test | `make test` |
+| Latency, input header to output header | Constant, at most 192 cycles | 133 cycles for every event of every top-level test, at full size and at the layout capacities | `make test` |
 | Fixed latency, formal | Proved | Scheduler: every header followed by each strobe and the output header at fixed offsets, unbounded (k-induction). Output header beat one cycle after its request, unbounded | `make formal` |
 | Throughput | One event every 48 cycles at full occupancy, none dropped | 20 back-to-back events with all eight links at 47 beats, 20 frames | `make test` |
-| Candidate bit-match | pT, eta, phi and ID equal to the bit-accurate model | Every output beat of 33 top-level tests equal | `make test` |
+| Candidate bit-match | pT, eta, phi and ID equal to the bit-accurate model | Every output beat of the 34 full-size and 5 layout-capacity top-level tests equal | `make test` |
 | PUPPI weight error, mean | At most 1/64 | 0.077/64 over 4871 neutrals, 0.311/64 over the 602 emitted | `make test` |
 | PUPPI weight error, 99% | Within 2/64 | 100% within 2/64, largest 1.149/64 | `make test` |
 | tq_outsort no loss, no duplication | Proved at small sizes | 5 candidates, 3 slots, unbounded (k-induction) | `make formal` |
-| Line coverage | 90% | 100.0% (1283 of 1283) | `make coverage` |
-| Branch coverage | 90% | 99.4% (4063 of 4088) | `make coverage` |
-| Mutants | Caught, at most two waived | 34 rows: 28 caught, 1 proved equivalent, 2 waived, 3 retired with their lines gone | `make mutants` |
-| Cells | | 646,220 | `make synth` |
-| Flip-flops | | 89,475 | `make synth` |
-| Worst setup slack at 320 MHz, slow corner | Not negative | +1507.5 ps, before placement, data paths only | `make synth` |
+| Line coverage | 90% | 100.0% (1286 of 1286), and all 26 cover points of tq_pfc_cover hit | `make coverage` |
+| Branch coverage | 90% | 99.4% (4072 of 4098) | `make coverage` |
+| Mutants | Caught, at most two waived | 34 rows: 28 caught, 3 proved equivalent (m12 and m23 by SymbiYosys, m34 by eqy), 3 retired with their lines gone, none waived | `make mutants`, `make formal` |
+| Gate level, layout capacities | One top-level test, reset from X | 148,362-cell netlist in Icarus: control outputs known on all 239 cycles after reset, 4 events with 1005 beats equal to the model, latency 133 | `make gates` |
 
-The synthesis figures per unit are listed below (`make synth`).
+Synthesis at full size (`make synth`), ASAP7 slow corner at 320 MHz, before
+placement with the resets left untimed. The last column is from the same
+target on the RTL before the release, when tq_vtxassoc and tq_link still
+copied region records and link tables (646,220 cells, 89,475 flip-flops,
+worst slack +1507.5 ps).
 
-| Unit | Cells | Flip-flops | Worst slack, ps |
+| Unit | Cells | Flip-flops | Area, um2 | Worst slack, ps | Area before, um2 |
+|---|---|---|---|---|---|
+| tq_ctrl | 16,285 | 2,998 | 2,320.6 | 1596.9 | 2,318.9 |
+| tq_ingress | 11,879 | 3,061 | 2,079.0 | 1783.4 | 2,050.8 |
+| tq_regbuf | 158,922 | 26,759 | 23,881.1 | 2335.3 | 23,829.8 |
+| tq_link | 159,200 | 17,193 | 20,465.5 | 1867.1 | 20,676.3 |
+| tq_vtxassoc | 12,282 | 2,568 | 1,868.4 | 1874.9 | 3,215.1 |
+| tq_puppi | 227,737 | 26,967 | 30,296.0 | 1579.2 | 30,332.2 |
+| tq_outsort | 50,185 | 6,965 | 7,115.8 | 2141.7 | 7,143.2 |
+| Total | 636,490 | 86,511 | 88,026.4 | 1579.2 | 89,566.3 |
+
+Layout (`make pnr UNIT=...`) is run unit by unit, because the whole block at
+reduced capacities synthesizes to about 148,000 cells. The layout capacities
+are 4 tracks and 4 charged slots, 2 hadronic and 2 EM clusters, 1 muon and
+4 neutral slots per region (`TQ_SIZE=reduced` in `syn/tq_pfc/config.mk`).
+These are the capacities of the layout-capacity top-level test and of
+`make gates`. Sign-off is every net routed, no router DRC violation, and no
+negative setup or hold slack at the WC and BC corners, with minimum and
+maximum delays on every port.
+
+| Unit | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|
+| tq_ctrl | 22,972 | 2,865.4 | +969.8 / +1429.3 | +87.5 / +16.4 | 0 | 0 of 22,076 | Met |
+| tq_ingress | 22,194 | 2,856.1 | +1104.4 / +1852.0 | +73.8 / +15.1 | 0 | 0 of 21,266 | Met |
+| tq_vtxassoc | 8,687 | 849.9 | +1270.9 / +1930.4 | +94.9 / +20.4 | 0 | 0 of 8,544 | Met |
+| tq_outsort | 19,788 | 2,391.5 | +1310.6 / +1932.6 | +87.3 / +14.5 | 0 | 0 of 19,423 | Met |
+| tq_link | 28,504 before placement | | | | | | Started, not finished for this release |
+| tq_regbuf | 25,362 before placement | | | -226 at the clock tree, not converged | | | Missed after two attempts |
+| tq_puppi | 52,720 before placement | | | | | | Not run |
+
+### tq_jetmet
+
+| Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| tq_ctrl | 16,320 | 2,998 | 1616.1 |
-| tq_ingress | 11,585 | 3,061 | 1733.3 |
-| tq_regbuf | 158,540 | 26,759 | 2325.4 |
-| tq_link | 160,685 | 17,810 | 1856.3 |
-| tq_vtxassoc | 20,244 | 4,915 | 1897.2 |
-| tq_puppi | 228,403 | 26,967 | 1507.5 |
-| tq_outsort | 50,443 | 6,965 | 2121.5 |
+| Latency L_J, input header to output header | Constant, at most 192 cycles | 150 cycles for every event of every top-level test, equal to the LATENCY register | `make test` |
+| Chain latency | | 283 cycles (133 + 150) for every event, jets and missing energy equal to the two models in series | `make test` |
+| Fixed latency, formal | Proved | Scheduler: every aligned header followed by each strobe and the output status cycle at fixed offsets, none otherwise, unbounded (k-induction) | `make formal` |
+| No candidate in two jets | Proved at small size | 6 slots, 3 jets, unbounded (k-induction) | `make formal` |
+| Throughput | One event every 48 cycles with all 108 candidates, none dropped | 20 back-to-back full events, 20 frames | `make test` |
+| Output bit-match | Equal to the bit-accurate model | Every output beat of the 41 full-size and 4 layout-size top-level tests equal | `make test` |
+| Missing energy against double precision | Magnitude within 1% + 1 LSB, angle within 2 LSB, when at least 10 GeV | 44 pile-up-like events of at least 10 GeV: 100% within, worst magnitude error 0.711 LSB, worst angle error 0.591 LSB | `make test` |
+| Line coverage | 90% | 99.0% (1005 of 1015), and all 44 cover points of tq_jetmet_cover hit | `make coverage` |
+| Branch coverage | 90% | 98.5% (2514 of 2551) | `make coverage` |
+| Mutants | Caught, at most two waived | 14 rows: 12 caught, 2 proved equivalent by SymbiYosys | `make mutants`, `make formal` |
+| Gate level, layout sizes | One top-level test, reset from X | 144,066-cell netlist in Icarus: control outputs known on all 346 cycles after reset, 6 events with 538 beats equal to the model, latency 150 | `make gates BLOCK=tq_jetmet` |
+
+Synthesis at full size (`make synth BLOCK=tq_jetmet`), ASAP7 slow corner at
+320 MHz, before placement with the resets left untimed.
+
+| Unit | Cells | Flip-flops | Area, um2 | Worst slack, ps |
+|---|---|---|---|---|
+| tq_jm_ctrl | 5,618 | 925 | 795.1 | 1897.1 |
+| tq_jm_ingress | 14,641 | 4,459 | 2,504.7 | 2403.1 |
+| tq_jm_cone | 270,308 | 16,192 | 32,582.2 | 1725.8 |
+| tq_jm_met | 33,844 | 2,983 | 4,418.8 | 1605.8 |
+| tq_jm_outsort | 14,900 | 1,623 | 2,046.0 | 2491.6 |
+| Total | 339,311 | 26,182 | 42,346.7 | 1605.8 |
 
 ## Known issues
 
-- The layout (`make pnr`) has not been run. Its configuration builds the
-  RTL at reduced capacities, and the units have not been simulated at those
-  sizes, so neither routing, hold slack, the fast corner nor the timing of
-  the reset nets is known.
-- Timing is from synthesis only. The resets are not buffered before
-  placement, so only data paths were timed.
-- The synthesized netlist has not been simulated at gate level.
-- The block is about 646,000 cells, above the architecture's estimate of
-  roughly 290,000. tq_puppi (228,000) and tq_regbuf (159,000) are the
-  largest. Review notes that were not acted on: tq_link and tq_vtxassoc each
-  keep a copy of a region bundle that their source already holds steady
-  (about 4,400 flip-flops), the 44 muon pair engines could share the idle EM
-  engines, and several units copy configuration tables that the banks
-  already hold.
-- Two mutants are waived: m12 and m23 change the reset value of a register
-  whose value is overwritten before any output can see it. Neither was
-  proved equivalent.
+tq_pfc:
+
+- The layout (`make pnr`) meets sign-off for the units in the layout table
+  and not yet for the whole block. tq_regbuf (25,362 cells) missed hold in
+  two attempts. The first stopped in the clock-tree step on the flow's cap of
+  hold buffers. The second, with the cap lifted, had found 4,763 hold
+  endpoints and after 2,010 repair iterations and 8,464 buffers still had a
+  worst hold slack of -226 ps (from -278 ps) on the region list registers,
+  and was stopped. The port delays were not changed. tq_link was started but had not finished
+  routing for this release, and tq_puppi (52,720 cells at the layout
+  capacities, above one unit run) has not been laid out. The unit runs need
+  hold buffers on most inputs, because the 50 ps minimum input delay is
+  taken from the ideal clock edge while the unit's flip-flops are clocked
+  after the tree's insertion delay.
+- Timing of the full-size block is from synthesis only, before placement,
+  with the resets untimed. The units laid out at the layout capacities time
+  the resets after buffering.
+- The block is about 636,000 cells at full size, well above the
+  architecture's estimate of roughly 290,000. tq_puppi (228,000) and
+  tq_regbuf (159,000) are the largest. The copies that were kept, and why,
+  are stated in the design specification.
 - The fixed-latency proof covers tq_ctrl's scheduler and the output header
   beat of tq_outsort. The latency of the whole block rests on these proofs
-  together with the bound checkers and the top-level tests, not on one
-  proof of the whole design.
+  together with the bound checkers and the top-level tests, not on one proof
+  of the whole design.
+- The equivalence proof of mutant m34 was run with eqy by hand after a run of
+  that mutant, and `make formal` does not repeat it. The proofs of m12 and
+  m23 run in `make formal`.
+- The gate-level tests simulate the netlist without delays, so they check the
+  synthesized logic and its reset from X, not timing.
+
+tq_jetmet:
+
+- The layout (`make pnr BLOCK=tq_jetmet`) has not been run. At the layout
+  sizes (6 ranks per region, 4 jets) the block synthesizes to 144,066 cells
+  and tq_jm_cone alone to 96,215, far above one unit run, so the layout
+  needs smaller cone sizes than the current layout configuration gives.
+- The block is 339,311 cells at full size. Each cone engine is about 137,000
+  cells against the architecture's estimate of 55,000, most of it in the 108
+  cone tests of the loop, and tq_jm_met is about 34,000 against 20,000.
+- Timing is from full-size synthesis only, before placement, with the resets
+  untimed.
+- The no-double-claim proof is at 6 slots and 3 jets. The exact distance
+  test and the pT sums are checked in simulation only.
+- Counter saturation at 2^32 - 1 is tested by preloading a counter in the
+  unit bench, not at the top level.
+- The fourteen tq_jetmet mutant rows were drawn and appended to the table
+  before any run, but the table was committed after the first runs had
+  filled in their tests and statuses. The drawn lines and faults were not
+  changed by those runs.
+
+## Release 1.0 of tq_pfc
+
+Run for this release: `make lint elab test formal mutants coverage` (all of
+CI), `make synth` at full size, `make gates` at the layout capacities, and
+`make pnr` for the units listed in the layout table above.
+
+Not run, or not met, for this release: the layout of tq_regbuf (hold not met in two
+attempts), tq_link (not finished) and tq_puppi (not run), so `make pnr` has
+not passed for the whole of tq_pfc, and gate-level simulation with delays.
+The layout of tq_jetmet has not been run. The laid-out units were built from
+RTL that is unchanged since their runs.
