@@ -185,7 +185,7 @@ maximum delays on every port.
 | tq_ingress | 22,194 | 2,856.1 | +1104.4 / +1852.0 | +73.8 / +15.1 | 0 | 0 of 21,266 | Met |
 | tq_vtxassoc | 8,687 | 849.9 | +1270.9 / +1930.4 | +94.9 / +20.4 | 0 | 0 of 8,544 | Met |
 | tq_outsort | 19,788 | 2,391.5 | +1310.6 / +1932.6 | +87.3 / +14.5 | 0 | 0 of 19,423 | Met |
-| tq_link | 28,504 before placement | | | | | | Started, not finished for this release |
+| tq_link | 39,777 | 4,592.1 | +1300.0 / +1956.9 | +82.6 / +13.1 | 0 | 0 of 39,178 | Met |
 | tq_regbuf | 25,362 before placement | | | -226 at the clock tree, not converged | | | Missed after two attempts |
 | tq_puppi | 52,720 before placement | | | | | | Not run |
 
@@ -227,12 +227,11 @@ tq_pfc:
   hold buffers. The second, with the cap lifted, had found 4,763 hold
   endpoints and after 2,010 repair iterations and 8,464 buffers still had a
   worst hold slack of -226 ps (from -278 ps) on the region list registers,
-  and was stopped. The port delays were not changed. tq_link was started but had not finished
-  routing for this release, and tq_puppi (52,720 cells at the layout
-  capacities, above one unit run) has not been laid out. The unit runs need
-  hold buffers on most inputs, because the 50 ps minimum input delay is
-  taken from the ideal clock edge while the unit's flip-flops are clocked
-  after the tree's insertion delay.
+  and was stopped. The port delays were not changed. tq_puppi (52,720
+  cells at the layout capacities, above one unit run) has not been laid
+  out. The unit runs need hold buffers on most inputs, because the 50 ps
+  minimum input delay is taken from the ideal clock edge while the unit's
+  flip-flops are clocked after the tree's insertion delay.
 - Timing of the full-size block is from synthesis only, before placement,
   with the resets untimed. The units laid out at the layout capacities time
   the resets after buffering.
@@ -276,8 +275,8 @@ Run for this release: `make lint elab test formal mutants coverage` (all of
 CI), `make synth` at full size, `make gates` at the layout capacities, and
 `make pnr` for the units listed in the layout table above.
 
-Not run, or not met, for this release: the layout of tq_regbuf (hold not met in two
-attempts), tq_link (not finished) and tq_puppi (not run), so `make pnr` has
-not passed for the whole of tq_pfc, and gate-level simulation with delays.
+Not run, or not met, for this release: the layout of tq_regbuf (hold not met
+in two attempts) and of tq_puppi (not run), so `make pnr` has not passed for
+the whole of tq_pfc, and gate-level simulation with delays.
 The layout of tq_jetmet has not been run. The laid-out units were built from
 RTL that is unchanged since their runs.
