@@ -60,14 +60,16 @@ mutants:
 # -----------------------------------------------------------------------------
 # ASAP7 flow
 # -----------------------------------------------------------------------------
-# UNIT lays out one unit of the block alone, as its module name
+# UNIT lays out one unit of the block alone, as its module name, and SIZE
+# names the set of layout capacities in the block's config.mk
 BLOCK  ?= tq_pfc
 UNIT   ?=
+SIZE   ?= reduced
 DESIGN  = $(if $(UNIT),$(UNIT),$(BLOCK))
 ORFS    = $(MAKE) -C $(FLOW_HOME) --no-print-directory \
           DESIGN_CONFIG=$(abspath syn/$(BLOCK)/config.mk) RTL_DIR=$(abspath $(RTL))
 SYNTH   = $(ORFS) WORK_HOME=$(abspath $(BUILD)/syn)
-LAYOUT  = $(ORFS) WORK_HOME=$(abspath $(BUILD)/pnr/$(DESIGN)) TQ_SIZE=reduced TQ_UNIT=$(UNIT)
+LAYOUT  = $(ORFS) WORK_HOME=$(abspath $(BUILD)/pnr/$(DESIGN)) TQ_SIZE=$(SIZE) TQ_UNIT=$(UNIT)
 
 synth:
 	$(SYNTH) synth

@@ -200,10 +200,12 @@ that the mutant run leaves in the build folder, so it is run by hand after
 8.1 RTL at the layout capacities
 --------------------------------
 
-tb_reduced builds tq_pfc with the capacities of the reduced build in the
-layout configuration (syn/tq_pfc/config.mk) and runs the model at the same
-capacities. Every test first checks that the simulated lists have those
-capacities, compares every output beat with the model and measures the
+tb_reduced builds tq_pfc with each set of layout capacities in the layout
+configuration (syn/tq_pfc/config.mk), each in its own build, and runs the
+model at the same capacities: the reduced set (4 tracks and charged slots, 2
+hadronic and 2 EM clusters, 1 muon, 4 neutral slots per region) and the small
+set of the tq_puppi layout (2, 1, 1, 1 and 2). Every test first checks that
+the simulated lists have those capacities, compares every output beat with the model and measures the
 latency of every event. make test runs the bench, and make coverage runs it
 without coverage so that it stays out of the full-size figures. The tests
 are listed below.

@@ -74,7 +74,7 @@ def check_netlist(netlist):
                  "nch": widths["lk_ch"] // CH_W, "nne": widths["lk_ne"] // NE_W}
     except KeyError as error:
         fail(f"tq_link block of {netlist} has no port {error}")
-    want = {name: getattr(layout_sizes(), name) for name in built}
+    want = {name: getattr(layout_sizes("reduced"), name) for name in built}
     if built != want:
         fail(f"{netlist} is built with {built}, layout capacities {want}")
 

@@ -19,7 +19,7 @@ import drivers  # noqa: E402
 from topenv import (FRAME, ID_VALUE, TopEnv, event_trace, generator,  # noqa: E402
                     layout_sizes)
 
-SIZES = layout_sizes()
+SIZES = layout_sizes("reduced")
 CONTROL = ("m_pf0_tvalid", "m_pf0_tlast", "m_pf0_tuser",
            "m_pf1_tvalid", "m_pf1_tlast", "m_pf1_tuser",
            "m_pf2_tvalid", "m_pf2_tlast", "m_pf2_tuser",

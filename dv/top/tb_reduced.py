@@ -1,6 +1,7 @@
 # =============================================================================
-# tb_reduced.py : tq_pfc top-level tests at the layout capacities
+# tb_reduced.py : tq_pfc top-level tests at each set of layout capacities
 # =============================================================================
+import os
 import pathlib
 import sys
 
@@ -202,7 +203,12 @@ if __name__ == "__main__":
     import tqrun
 
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
+    from topenv import LAYOUT_SETS
+
     sources = tqrun.read_filelist(tqrun.RTL / "tq_pfc.f")
     sources += sorted(str(path) for path in (ROOT / "dv" / "sva").glob("*.sv"))
-    tqrun.run_bench("tb_reduced", "tq_pfc", sources, ["tb_reduced"], HERE,
-                    extra_args=SIZES.defines())
+    # every set of layout capacities, each in its own build
+    for name in LAYOUT_SETS:
+        os.environ["TQ_LAYOUT_SIZE"] = name
+        tqrun.run_bench(f"tb_reduced_{name}", "tq_pfc", sources, ["tb_reduced"], HERE,
+                        extra_args=layout_sizes(name).defines())

@@ -2,6 +2,7 @@
 # topenv.py : top-level environment shared by the top-level test modules
 # =============================================================================
 import dataclasses
+import os
 import pathlib
 import re
 import sys
@@ -740,15 +741,20 @@ def set_orbits(trace, lengths, bx0=0):
     return trace
 
 
-def layout_sizes(path=ROOT / "syn" / "tq_pfc" / "config.mk"):
-    """Region capacities of the reduced build that make pnr lays out."""
+LAYOUT_SETS = ("reduced", "small")
+
+
+def layout_sizes(name=None, path=ROOT / "syn" / "tq_pfc" / "config.mk"):
+    """Region capacities of one set that make pnr lays out (SIZE=name), by
+    default the set named by TQ_LAYOUT_SIZE, or reduced."""
+    name = name or os.environ.get("TQ_LAYOUT_SIZE", "reduced")
     text = pathlib.Path(path).read_text().replace("\\\n", " ")
-    block = re.search(r"^ifeq \(\$\(TQ_SIZE\),reduced\)\n(.*?)^endif", text, re.M | re.S)
+    block = re.search(rf"^ifeq \(\$\(TQ_SIZE\),{name}\)\n(.*?)^endif", text, re.M | re.S)
     if block is None or "VERILOG_DEFINES" not in block.group(1):
-        raise ValueError(f"no reduced VERILOG_DEFINES in {path}")
+        raise ValueError(f"no {name} VERILOG_DEFINES in {path}")
     sizes = Sizes.from_defines(block.group(1))
     if sizes == FULL:
-        raise ValueError(f"reduced VERILOG_DEFINES in {path} give the full size")
+        raise ValueError(f"{name} VERILOG_DEFINES in {path} give the full size")
     return sizes
 
 
