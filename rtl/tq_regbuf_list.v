@@ -61,6 +61,8 @@ module tq_regbuf_list #(
   always @* begin
     entry_next       = {DEPTH * WIDTH{1'b0}};
     entry_valid_next = {DEPTH{1'b0}};
+    take             = 1'b0;
+    src              = 0;
     for (n = 0; n < DEPTH; n = n + 1) begin
       // shifted entries
       for (m = 0; m <= LANES; m = m + 1) begin
