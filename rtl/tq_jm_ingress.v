@@ -114,6 +114,8 @@ module tq_jm_ingress (
 
       if (NKEEP >= CAND_POS) begin : g_all
         assign rank_keep[s] = 1'b1;
+      end else if (NKEEP == 0) begin : g_none
+        assign rank_keep[s] = 1'b0;
       end else begin : g_some
         assign rank_keep[s] = ({1'b0, beat_pos} < POS_KEEP);
       end

@@ -68,7 +68,7 @@ export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/../repair_limit.tcl
 # make pnr lowers the ranks kept per region and the jets found per event,
 # so the layout fits one run.
 ifeq ($(TQ_SIZE),reduced)
-export VERILOG_DEFINES      = -DTQJ_NRANK=6 -DTQJ_NJET=4
+export VERILOG_DEFINES      = -DTQJ_NRANK=2 -DTQJ_NJET=4
 endif
 
 # -----------------------------------------------------------------------------
