@@ -143,7 +143,7 @@ module tq_outsort_rank_chk #(
 
   a_trunc :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done |-> trunc == (ref_count > NSLOT ? ref_count - NSLOT : 0));
+    done |-> int'(trunc) == (int'(ref_count) > NSLOT ? int'(ref_count) - NSLOT : 0));
 
   a_group_order :
   assert property (@(posedge clk) disable iff (!rst_n)
