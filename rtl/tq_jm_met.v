@@ -165,6 +165,8 @@ module tq_jm_met (
   // ===========================================================================
   // The first lanes of the next event arrive two cycles after the close, so
   // the sums restart on their own flag and nothing is cleared in between.
+  // The reset gives the sums a known value before the first event, so the
+  // netlist leaves reset with no unknown state reaching the result.
   reg  [ACC_W-1:0] acc_x_reg;
   reg  [ACC_W-1:0] acc_y_reg;
   reg  [ ET_W-1:0] acc_et_reg;
@@ -182,7 +184,11 @@ module tq_jm_met (
   assign step_et   = {{(ET_W - PT_W - 2) {1'b0}}, et2_reg};
 
   always @(posedge clk) begin
-    if (acc_first) begin
+    if (!rst_n) begin
+      acc_x_reg  <= {ACC_W{1'b0}};
+      acc_y_reg  <= {ACC_W{1'b0}};
+      acc_et_reg <= {ET_W{1'b0}};
+    end else if (acc_first) begin
       acc_x_reg  <= step_x;
       acc_y_reg  <= step_y;
       acc_et_reg <= step_et;
