@@ -190,9 +190,9 @@ m23.sby             Mutant m23 is equivalent to the product inside tq_pfc, becau
                     vtx_rel is set
 ==================  ==============================================================  ================================
 
-Mutant m34 is proved equivalent with eqy (m34.eqy) against the mutant copy
-that the mutant run leaves in the build folder, so it is run by hand after
-``scripts/mutants.py run m34`` and is not part of make formal.
+Mutant m34 is proved equivalent with eqy (m34.eqy, SAT on every partition
+of tq_outsort_rank at its default sizes). make formal writes the mutant copy
+of the RTL with ``scripts/mutants.py apply m34`` and runs the proof.
 
 8 Layout capacities and gate level
 ==================================

@@ -299,6 +299,28 @@ def locate(rows):
     return found
 
 
+def copy(row, number, work):
+    """A copy of the RTL under work/rtl with the row's line replaced."""
+    lines = (RTL / row["file"]).read_text().splitlines()
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(RTL, work / "rtl")
+    text = lines[number - 1]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
+    (work / "rtl" / row["file"]).write_text("\n".join(lines) + "\n")
+
+
+def apply(ident, work):
+    """Write the mutant copy of one row for a proof; fail when its line is gone."""
+    rows = [row for row in load() if row["id"] == ident]
+    if not rows:
+        sys.exit(f"mutants: no row {ident}")
+    number = locate(load())[ident]
+    if number is None:
+        sys.exit(f"mutants: the line of {ident} is gone")
+    copy(rows[0], number, pathlib.Path(work))
+    return 0
+
+
 def run_one(row, number):
     if row["status"] in RETIRED:
         return row["status"]
@@ -306,14 +328,8 @@ def run_one(row, number):
         return "no bench"
     if number is None:
         return "LINE GONE"
-    lines = (RTL / row["file"]).read_text().splitlines()
-
     work = WORK / row["id"]
-    shutil.rmtree(work, ignore_errors=True)
-    shutil.copytree(RTL, work / "rtl")
-    text = lines[number - 1]
-    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
-    (work / "rtl" / row["file"]).write_text("\n".join(lines) + "\n")
+    copy(row, number, work)
 
     env = dict(os.environ, TQ_RTL_DIR=str(work / "rtl"), TQ_BUILD_DIR=str(work / "sim"))
     if row["testcase"]:
@@ -394,6 +410,9 @@ def main():
     bench_parser.add_argument("testcase", nargs="?", default="")
     bench_parser.add_argument("--rows", nargs="+", default=[],
                               help="set only these rows of the unit")
+    apply_parser = sub.add_parser("apply", help="write one mutant's RTL copy for a proof")
+    apply_parser.add_argument("id")
+    apply_parser.add_argument("work")
     sub.add_parser("show")
     options_ = parser.parse_args()
 
@@ -415,6 +434,8 @@ def main():
                 row["testcase"] = options_.testcase
         save(rows)
         return 0
+    if options_.command == "apply":
+        return apply(options_.id, options_.work)
     if options_.command == "show":
         show(rows, places=locate(rows))
         return 0

@@ -13,10 +13,22 @@ WORK = ROOT / "build" / "formal"
 TIMEOUT = 3600
 
 
+def command(harness, name):
+    """The tool run of one harness; an eqy run first writes its mutant's RTL copy."""
+    if harness.suffix == ".sby":
+        return ["sby", "-f", "--prefix", str(WORK / name), harness.name]
+    subprocess.run([sys.executable, str(ROOT / "scripts" / "mutants.py"), "apply", harness.stem,
+                    str(WORK / "mutants" / harness.stem)], check=True)
+    return ["eqy", "-f", "-j", "4", "-d", str(WORK / name), harness.name]
+
+
 def main():
-    # the equivalence proofs of retired mutants run beside the design proofs
+    # the equivalence proofs of retired mutants run beside the design proofs:
+    # SymbiYosys harnesses, and eqy runs against a copy of the RTL that holds
+    # the mutant, each named after its row
     harnesses = sorted(ROOT.glob("dv/formal/*/*.sby")) + \
-        sorted(ROOT.glob("dv/mutants/equivalence/*.sby"))
+        sorted(ROOT.glob("dv/mutants/equivalence/*.sby")) + \
+        sorted(ROOT.glob("dv/mutants/equivalence/*.eqy"))
     if not harnesses:
         print("formal: FAIL, no harness found under dv/formal")
         return 1
@@ -30,12 +42,14 @@ def main():
         start = time.monotonic()
         try:
             with open(log, "w") as out:
-                result = subprocess.run(["sby", "-f", "--prefix", str(WORK / name), sby.name],
-                                        cwd=sby.parent, stdout=out, stderr=subprocess.STDOUT,
-                                        timeout=TIMEOUT)
+                result = subprocess.run(command(sby, name), cwd=sby.parent, stdout=out,
+                                        stderr=subprocess.STDOUT, timeout=TIMEOUT)
             verdicts = re.findall(r"DONE \((\w+), rc=\d+\)", log.read_text(errors="replace"))
             passed = result.returncode == 0 and verdicts and set(verdicts) == {"PASS"}
             verdict = ",".join(verdicts) or f"no verdict, rc {result.returncode}"
+        except subprocess.CalledProcessError:
+            passed = False
+            verdict = "no mutant copy"
         except subprocess.TimeoutExpired:
             passed = False
             verdict = "TIMEOUT"
