@@ -79,7 +79,7 @@ synth:
 pnr:
 	$(LAYOUT)
 	$(LAYOUT) run RUN_SCRIPT=$(abspath syn/signoff.tcl) RUN_LOG_NAME_STEM=6_signoff
-	$(PYTHON) syn/report.py pnr $(DESIGN) $(BUILD)/pnr/$(DESIGN)
+	$(PYTHON) syn/report.py pnr $(DESIGN) $(BUILD)/pnr/$(DESIGN) --size $(SIZE)
 
 clean:
 	rm -rf $(BUILD)

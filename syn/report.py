@@ -235,7 +235,7 @@ def port_delays(netlist, sdc, block):
     return len(ports) - len(clocks), missing, excluded
 
 
-def pnr_report(block, work):
+def pnr_report(block, work, size):
     logs = work / "logs" / "asap7" / block / "base"
     reports = work / "reports" / "asap7" / block / "base"
     results = work / "results" / "asap7" / block / "base"
@@ -297,7 +297,7 @@ def pnr_report(block, work):
         ("Reset exceptions in the SDC", f"{len(excluded)}", not excluded),
     ]
 
-    print(f"Layout of {block} at reduced size, ASAP7 WC and BC, clock period {period} ps")
+    print(f"Layout of {block} at the {size} layout sizes, ASAP7 WC and BC, clock period {period} ps")
     print()
     for label, value, passed in checks:
         print(f"  {label:34} {value:>24}{'' if passed else '  FAIL'}")
@@ -320,10 +320,11 @@ def main():
     parser.add_argument("step", choices=("synth", "pnr"))
     parser.add_argument("block")
     parser.add_argument("work", type=pathlib.Path)
+    parser.add_argument("--size", default="reduced", help="set of layout sizes of a pnr run")
     options = parser.parse_args()
     try:
         if options.step == "pnr":
-            return pnr_report(options.block, options.work)
+            return pnr_report(options.block, options.work, options.size)
         return synth_report(options.block, options.work)
     except Failure as error:
         print(f"report: FAIL, {error}")

@@ -129,7 +129,7 @@ installs the Python packages and runs it. `make synth`, `make pnr` and
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` on a copy of the RTL |
 | `make coverage` | Every full-size bench again with coverage, line and branch figures per block |
 | `make synth BLOCK=...` | Full-size synthesis and slow-corner timing on ASAP7 |
-| `make pnr BLOCK=... UNIT=...` | Layout at the layout sizes, one unit's module when `UNIT` is given |
+| `make pnr BLOCK=... UNIT=... SIZE=...` | Layout at a set of layout sizes (`SIZE`, `reduced` unless given), one unit's module when `UNIT` is given |
 | `make gates BLOCK=...` | Synthesis at the layout sizes, reset from X and one top-level test on the netlist in Icarus |
 
 ## Measured results
@@ -243,9 +243,6 @@ tq_pfc:
   beat of tq_outsort. The latency of the whole block rests on these proofs
   together with the bound checkers and the top-level tests, not on one proof
   of the whole design.
-- The equivalence proof of mutant m34 was run with eqy by hand after a run of
-  that mutant, and `make formal` does not repeat it. The proofs of m12 and
-  m23 run in `make formal`.
 - The gate-level tests simulate the netlist without delays, so they check the
   synthesized logic and its reset from X, not timing.
 
