@@ -72,8 +72,8 @@ export VERILOG_DEFINES      = -DTQ_NTRK=4 -DTQ_NCH=4 -DTQ_NHAD=2 -DTQ_NEM=2 \
                               -DTQ_NMU=1 -DTQ_NNE=4
 endif
 
-# tq_puppi alone is above one layout run at those capacities (52,720 cells
-# before placement), so it is laid out at smaller ones with SIZE=small.
+# A smaller set, SIZE=small, for units that do not lay out at those
+# capacities: tq_puppi alone is 52,720 cells before placement there.
 ifeq ($(TQ_SIZE),small)
 export VERILOG_DEFINES      = -DTQ_NTRK=2 -DTQ_NCH=2 -DTQ_NHAD=1 -DTQ_NEM=1 \
                               -DTQ_NMU=1 -DTQ_NNE=2
