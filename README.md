@@ -144,12 +144,12 @@ in each row, unless a row says otherwise.
 | Latency, input header to output header | Constant, at most 192 cycles | 133 cycles for every event of every top-level test, at full size and at the layout capacities | `make test` |
 | Fixed latency, formal | Proved | Scheduler: every header followed by each strobe and the output header at fixed offsets, unbounded (k-induction). Output header beat one cycle after its request, unbounded | `make formal` |
 | Throughput | One event every 48 cycles at full occupancy, none dropped | 20 back-to-back events with all eight links at 47 beats, 20 frames | `make test` |
-| Candidate bit-match | pT, eta, phi and ID equal to the bit-accurate model | Every output beat of the 34 full-size and 5 layout-capacity top-level tests equal | `make test` |
+| Candidate bit-match | pT, eta, phi and ID equal to the bit-accurate model | Every output beat of the 34 full-size top-level tests and of the 5 layout-capacity tests at each of the two layout sets equal | `make test` |
 | PUPPI weight error, mean | At most 1/64 | 0.077/64 over 4871 neutrals, 0.311/64 over the 602 emitted | `make test` |
 | PUPPI weight error, 99% | Within 2/64 | 100% within 2/64, largest 1.149/64 | `make test` |
 | tq_outsort no loss, no duplication | Proved at small sizes | 5 candidates, 3 slots, unbounded (k-induction) | `make formal` |
-| Line coverage | 90% | 100.0% (1286 of 1286), and all 26 cover points of tq_pfc_cover hit | `make coverage` |
-| Branch coverage | 90% | 99.4% (4072 of 4098) | `make coverage` |
+| Line coverage | 90% | 100.0% (1288 of 1288), and all 26 cover points of tq_pfc_cover hit | `make coverage` |
+| Branch coverage | 90% | 99.4% (4088 of 4114) | `make coverage` |
 | Mutants | Caught, at most two waived | 34 rows: 28 caught, 3 proved equivalent (m12 and m23 by SymbiYosys, m34 by eqy), 3 retired with their lines gone, none waived | `make mutants`, `make formal` |
 | Gate level, layout capacities | One top-level test, reset from X | 148,362-cell netlist in Icarus: control outputs known on all 239 cycles after reset, 4 events with 1005 beats equal to the model, latency 133 | `make gates` |
 
@@ -170,12 +170,14 @@ worst slack +1507.5 ps).
 | tq_outsort | 50,185 | 6,965 | 7,115.8 | 2141.7 | 7,143.2 |
 | Total | 636,490 | 86,511 | 88,026.4 | 1579.2 | 89,566.3 |
 
-Layout (`make pnr UNIT=...`) is run unit by unit, because the whole block at
-reduced capacities synthesizes to about 148,000 cells. The layout capacities
-are 4 tracks and 4 charged slots, 2 hadronic and 2 EM clusters, 1 muon and
-4 neutral slots per region (`TQ_SIZE=reduced` in `syn/tq_pfc/config.mk`).
-These are the capacities of the layout-capacity top-level test and of
-`make gates`. Sign-off is every net routed, no router DRC violation, and no
+Layout (`make pnr UNIT=... SIZE=...`) is run unit by unit, because the whole
+block at reduced capacities synthesizes to about 148,000 cells.
+`syn/tq_pfc/config.mk` holds two sets of layout capacities: `reduced`, with
+4 tracks and 4 charged slots, 2 hadronic and 2 EM clusters, 1 muon and 4
+neutral slots per region, and `small`, with 2, 2, 1, 1, 1 and 2, for
+tq_puppi, which is 52,720 cells before placement at the reduced set and
+25,206 at the small one. The layout-capacity top-level test (`tb_reduced`)
+runs at both sets, and `make gates` at the reduced set. Sign-off is every net routed, no router DRC violation, and no
 negative setup or hold slack at the WC and BC corners, with minimum and
 maximum delays on every port.
 
@@ -186,8 +188,8 @@ maximum delays on every port.
 | tq_vtxassoc | 8,687 | 849.9 | +1270.9 / +1930.4 | +94.9 / +20.4 | 0 | 0 of 8,544 | Met |
 | tq_outsort | 19,788 | 2,391.5 | +1310.6 / +1932.6 | +87.3 / +14.5 | 0 | 0 of 19,423 | Met |
 | tq_link | 39,777 | 4,592.1 | +1300.0 / +1956.9 | +82.6 / +13.1 | 0 | 0 of 39,178 | Met |
-| tq_regbuf | 25,362 before placement | | | -226 at the clock tree, not converged | | | Missed after two attempts |
-| tq_puppi | 52,720 before placement | | | | | | Not run |
+| tq_regbuf | 25,362 before placement (reduced set), 12,303 (small set) | | | -226 (reduced) and -45.3 (small) at the clock tree, not converged | | | Missed in three runs |
+| tq_puppi, small set | 39,596 | 4,706.0 | +1429.2 / +1960.6 | +81.0 / +14.6 | 0 | 0 of 38,831 | Met |
 
 ### tq_jetmet
 
@@ -200,10 +202,10 @@ maximum delays on every port.
 | Throughput | One event every 48 cycles with all 108 candidates, none dropped | 20 back-to-back full events, 20 frames | `make test` |
 | Output bit-match | Equal to the bit-accurate model | Every output beat of the 41 full-size and 4 layout-size top-level tests equal | `make test` |
 | Missing energy against double precision | Magnitude within 1% + 1 LSB, angle within 2 LSB, when at least 10 GeV | 44 pile-up-like events of at least 10 GeV: 100% within, worst magnitude error 0.711 LSB, worst angle error 0.591 LSB | `make test` |
-| Line coverage | 90% | 99.0% (1005 of 1015), and all 44 cover points of tq_jetmet_cover hit | `make coverage` |
-| Branch coverage | 90% | 98.5% (2514 of 2551) | `make coverage` |
+| Line coverage | 90% | 99.0% (1009 of 1019), and all 44 cover points of tq_jetmet_cover hit | `make coverage` |
+| Branch coverage | 90% | 98.6% (2522 of 2559) | `make coverage` |
 | Mutants | Caught, at most two waived | 14 rows: 12 caught, 2 proved equivalent by SymbiYosys | `make mutants`, `make formal` |
-| Gate level, layout sizes | One top-level test, reset from X | 144,066-cell netlist in Icarus: control outputs known on all 346 cycles after reset, 6 events with 538 beats equal to the model, latency 150 | `make gates BLOCK=tq_jetmet` |
+| Gate level, layout sizes | One top-level test, reset from X | 79,320-cell netlist in Icarus: every output known on all 346 cycles after reset, 6 events with 538 beats equal to the model, latency 150 | `make gates BLOCK=tq_jetmet` |
 
 Synthesis at full size (`make synth BLOCK=tq_jetmet`), ASAP7 slow corner at
 320 MHz, before placement with the resets left untimed.
@@ -217,21 +219,40 @@ Synthesis at full size (`make synth BLOCK=tq_jetmet`), ASAP7 slow corner at
 | tq_jm_outsort | 14,900 | 1,623 | 2,046.0 | 2491.6 |
 | Total | 339,311 | 26,182 | 42,346.7 | 1605.8 |
 
+Layout (`make pnr BLOCK=tq_jetmet UNIT=...`) is run unit by unit at the
+layout sizes, 2 ranks per region and 4 jets per event (`TQ_SIZE=reduced` in
+`syn/tq_jetmet/config.mk`), the sizes of the layout-size top-level test
+(`tb_jm_reduced`) and of `make gates BLOCK=tq_jetmet`. The whole block is
+79,320 cells there, and tq_jm_cone 34,530 before placement. Sign-off is
+that of tq_pfc.
+
+| Unit | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|
+| tq_jm_ctrl | 7,785 | 959.4 | +1296.5 / +1592.9 | +79.9 / +17.8 | 0 | 0 of 7,574 | Met |
+| tq_jm_ingress | 6,351 | 702.4 | +1846.9 / +2179.1 | +68.5 / +16.9 | 0 | 0 of 6,256 | Met |
+| tq_jm_cone | 44,089 | 4,912.4 | +1205.6 / +1523.7 | +86.9 / +15.7 | 0 | 0 of 42,947 | Met |
+| tq_jm_met | 38,606 | 4,789.3 | +1472.6 / +2135.3 | +84.7 / +15.6 | 0 | 0 of 36,977 | Met |
+| tq_jm_outsort | 6,899 | 761.3 | +1875.8 / +2195.7 | +71.1 / +18.7 | 0 | 0 of 6,901 | Met |
+
 ## Known issues
 
 tq_pfc:
 
-- The layout (`make pnr`) meets sign-off for the units in the layout table
-  and not yet for the whole block. tq_regbuf (25,362 cells) missed hold in
-  two attempts. The first stopped in the clock-tree step on the flow's cap of
-  hold buffers. The second, with the cap lifted, had found 4,763 hold
-  endpoints and after 2,010 repair iterations and 8,464 buffers still had a
-  worst hold slack of -226 ps (from -278 ps) on the region list registers,
-  and was stopped. The port delays were not changed. tq_puppi (52,720
-  cells at the layout capacities, above one unit run) has not been laid
-  out. The unit runs need hold buffers on most inputs, because the 50 ps
-  minimum input delay is taken from the ideal clock edge while the unit's
-  flip-flops are clocked after the tree's insertion delay.
+- The layout (`make pnr`) meets sign-off for every unit in the layout table
+  but tq_regbuf, which missed hold in three runs, so the block has no
+  complete layout. At the reduced set (25,362 cells) the first run stopped
+  in the clock-tree step on the flow's cap of hold buffers. The second, with
+  the cap lifted, had found 4,763 hold endpoints and after 2,010 repair
+  iterations and 8,464 buffers still had a worst hold slack of -226 ps
+  (from -278 ps) on the region list registers, and was stopped. A third run
+  at the small set (12,303 cells) found 2,631 hold endpoints and stopped in
+  the clock-tree step at the buffer cap after 13,987 buffers, with -45.3 ps
+  left (from -174.6 ps). The port delays were not changed. Every unit run
+  needs hold buffers on most inputs, because the 50 ps minimum input delay
+  is taken from the ideal clock edge while the unit's flip-flops are clocked
+  after the tree's insertion delay; tq_regbuf loads nearly every list
+  register from its input lanes. tq_puppi is laid out at the small set
+  only.
 - Timing of the full-size block is from synthesis only, before placement,
   with the resets untimed. The units laid out at the layout capacities time
   the resets after buffering.
@@ -248,15 +269,14 @@ tq_pfc:
 
 tq_jetmet:
 
-- The layout (`make pnr BLOCK=tq_jetmet`) has not been run. At the layout
-  sizes (6 ranks per region, 4 jets) the block synthesizes to 144,066 cells
-  and tq_jm_cone alone to 96,215, far above one unit run, so the layout
-  needs smaller cone sizes than the current layout configuration gives.
+- The layout sizes keep 2 of the 18 ranks per region, so the laid-out cone
+  engines hold 12 candidates where the full size holds 108.
 - The block is 339,311 cells at full size. Each cone engine is about 137,000
   cells against the architecture's estimate of 55,000, most of it in the 108
   cone tests of the loop, and tq_jm_met is about 34,000 against 20,000.
-- Timing is from full-size synthesis only, before placement, with the resets
-  untimed.
+- Timing of the full-size block is from synthesis only, before placement,
+  with the resets untimed. The units laid out at the layout sizes time the
+  resets after buffering.
 - The no-double-claim proof is at 6 slots and 3 jets. The exact distance
   test and the pT sums are checked in simulation only.
 - Counter saturation at 2^32 - 1 is tested by preloading a counter in the
@@ -269,11 +289,12 @@ tq_jetmet:
 ## Release 1.0 of tq_pfc
 
 Run for this release: `make lint elab test formal mutants coverage` (all of
-CI), `make synth` at full size, `make gates` at the layout capacities, and
-`make pnr` for the units listed in the layout table above.
+CI), `make synth` at full size, `make gates` at the reduced layout
+capacities, and `make pnr` for the units listed in the layout table above.
 
 Not run, or not met, for this release: the layout of tq_regbuf (hold not met
-in two attempts) and of tq_puppi (not run), so `make pnr` has not passed for
-the whole of tq_pfc, and gate-level simulation with delays.
-The layout of tq_jetmet has not been run. The laid-out units were built from
-RTL that is unchanged since their runs.
+in three runs), so `make pnr` has not passed for the whole of tq_pfc, and
+gate-level simulation with delays. The laid-out units of both blocks were
+built from the RTL as it stands. The tq_regbuf runs at the reduced set were
+built before its merge temporaries were given a value on every path, a
+change that leaves its netlist at the same size and `make gates` passing.
