@@ -214,10 +214,10 @@ Synthesis at full size (`make synth BLOCK=tq_jetmet`), ASAP7 slow corner at
 |---|---|---|---|---|
 | tq_jm_ctrl | 5,618 | 925 | 795.1 | 1897.1 |
 | tq_jm_ingress | 14,641 | 4,459 | 2,504.7 | 2403.1 |
-| tq_jm_cone | 270,308 | 16,192 | 32,582.2 | 1725.8 |
-| tq_jm_met | 33,844 | 2,983 | 4,418.8 | 1605.8 |
-| tq_jm_outsort | 14,900 | 1,623 | 2,046.0 | 2491.6 |
-| Total | 339,311 | 26,182 | 42,346.7 | 1605.8 |
+| tq_jm_cone | 272,651 | 16,192 | 32,821.7 | 1718.1 |
+| tq_jm_met | 33,914 | 2,983 | 4,426.0 | 1727.5 |
+| tq_jm_outsort | 14,882 | 1,623 | 2,045.4 | 2492.5 |
+| Total | 341,706 | 26,182 | 42,592.8 | 1718.1 |
 
 Layout (`make pnr BLOCK=tq_jetmet UNIT=...`) is run unit by unit at the
 layout sizes, 2 ranks per region and 4 jets per event (`TQ_SIZE=reduced` in
@@ -271,7 +271,7 @@ tq_jetmet:
 
 - The layout sizes keep 2 of the 18 ranks per region, so the laid-out cone
   engines hold 12 candidates where the full size holds 108.
-- The block is 339,311 cells at full size. Each cone engine is about 137,000
+- The block is 341,706 cells at full size. Each cone engine is about 137,000
   cells against the architecture's estimate of 55,000, most of it in the 108
   cone tests of the loop, and tq_jm_met is about 34,000 against 20,000.
 - Timing of the full-size block is from synthesis only, before placement,
