@@ -311,13 +311,14 @@ def copy(row, number, work):
 
 def apply(ident, work):
     """Write the mutant copy of one row for a proof; fail when its line is gone."""
-    rows = [row for row in load() if row["id"] == ident]
-    if not rows:
+    rows = load()
+    chosen = [row for row in rows if row["id"] == ident]
+    if not chosen:
         sys.exit(f"mutants: no row {ident}")
-    number = locate(load())[ident]
+    number = locate(rows)[ident]
     if number is None:
         sys.exit(f"mutants: the line of {ident} is gone")
-    copy(rows[0], number, pathlib.Path(work))
+    copy(chosen[0], number, pathlib.Path(work))
     return 0
 
 

@@ -203,12 +203,15 @@ if __name__ == "__main__":
     import tqrun
 
     cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = 2
-    from topenv import LAYOUT_SETS
+    from topenv import layout_sets
 
     sources = tqrun.read_filelist(tqrun.RTL / "tq_pfc.f")
     sources += sorted(str(path) for path in (ROOT / "dv" / "sva").glob("*.sv"))
     # every set of layout capacities, each in its own build
-    for name in LAYOUT_SETS:
+    names = layout_sets()
+    if not names:
+        sys.exit("tb_reduced: no set of layout capacities in the layout configuration")
+    for name in names:
         os.environ["TQ_LAYOUT_SIZE"] = name
         tqrun.run_bench(f"tb_reduced_{name}", "tq_pfc", sources, ["tb_reduced"], HERE,
                         extra_args=layout_sizes(name).defines())

@@ -741,10 +741,15 @@ def set_orbits(trace, lengths, bx0=0):
     return trace
 
 
-LAYOUT_SETS = ("reduced", "small")
+LAYOUT_CONFIG = ROOT / "syn" / "tq_pfc" / "config.mk"
 
 
-def layout_sizes(name=None, path=ROOT / "syn" / "tq_pfc" / "config.mk"):
+def layout_sets(path=LAYOUT_CONFIG):
+    """Names of the sets of layout capacities in the layout configuration."""
+    return re.findall(r"^ifeq \(\$\(TQ_SIZE\),(\w+)\)$", pathlib.Path(path).read_text(), re.M)
+
+
+def layout_sizes(name=None, path=LAYOUT_CONFIG):
     """Region capacities of one set that make pnr lays out (SIZE=name), by
     default the set named by TQ_LAYOUT_SIZE, or reduced."""
     name = name or os.environ.get("TQ_LAYOUT_SIZE", "reduced")
