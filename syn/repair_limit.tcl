@@ -1,12 +1,20 @@
 # =============================================================================
-# repair_limit.tcl : hold repair without the flow's buffer cap
+# repair_limit.tcl : port delays on the built tree, hold repair without cap
 # =============================================================================
-# A unit laid out alone sees its inputs 50 ps after the ideal clock edge,
-# while its own flip-flops are clocked after the tree's insertion delay, so
-# hold repair has to pad most input bits. The flow stops repair at 20 % of
-# the instance count. The cap is lifted here, and the input delays stay as
-# the SDC gives them.
-rename repair_timing_helper tq_flow_repair_timing_helper
+# Sourced before the clock tree and before global routing. Each timing
+# repair after the tree first refers the port delays to the tree's measured
+# insertion delay, so that the written constraints of every later step carry
+# them. The flow also stops hold repair at 20 % of the instance count, and
+# that cap is lifted here.
+source [file join [file dirname [info script]] port_delays.tcl]
+
+if { [llength [info procs tq_flow_repair_timing_helper]] == 0 } {
+  rename repair_timing_helper tq_flow_repair_timing_helper
+}
 proc repair_timing_helper { args } {
+  lassign [tq_tree_latency] latency_min latency_max
+  puts [format "Port delays referred to the clock tree, insertion delay %.1f to %.1f ps" \
+    $latency_min $latency_max]
+  tq_port_delays $latency_min $latency_max
   tq_flow_repair_timing_helper {*}$args -max_buffer_percent 100
 }

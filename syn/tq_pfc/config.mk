@@ -22,7 +22,7 @@ else
 export VERILOG_FILES        = $(call LIST_FILES,$(RTL_DIR)/$(TQ_UNIT).f)
 endif
 export VERILOG_INCLUDE_DIRS = $(RTL_DIR)
-export SDC_FILE             = $(SYN_DIR)/constraint.sdc
+export SDC_FILE             = $(SYN_DIR)/../constraint.sdc
 
 # -----------------------------------------------------------------------------
 # Units

@@ -15,13 +15,8 @@ set_clock_uncertainty 50 [get_clocks clk]
 # -----------------------------------------------------------------------------
 # The resets are synchronous and are timed like any data input. Only the
 # pre-placement check leaves them out, because they are not yet buffered.
-set inputs  [delete_from_list [all_inputs] [get_ports clk]]
-set outputs [all_outputs]
+source [file join [file dirname $::env(SDC_FILE)] port_delays.tcl]
+tq_port_delays 0 0
 
-set_input_delay  -clock clk -max 625 $inputs
-set_input_delay  -clock clk -min  50 $inputs
-set_output_delay -clock clk -max 625 $outputs
-set_output_delay -clock clk -min  50 $outputs
-
-set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
-set_load 2 $outputs
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [tq_data_inputs]
+set_load 2 [all_outputs]
