@@ -3,25 +3,27 @@
 // =============================================================================
 `include "tq_defs.vh"
 
-module tq_ctrl_cfg (
-    input  wire                 clk,
-    input  wire                 aresetn,
-    input  wire                 presetn,
-    input  wire [`TQ_CFG_W-1:0] cfg_default,
-    input  wire [`TQ_CFG_W-1:0] stage,
-    input  wire                 snapshot,
-    output wire                 epoch,
-    output wire [`TQ_CFG_W-1:0] cfg_bank0,
-    output wire [`TQ_CFG_W-1:0] cfg_bank1
+module tq_ctrl_cfg #(
+    parameter CFG_W = `TQ_CFG_W
+) (
+    input  wire             clk,
+    input  wire             aresetn,
+    input  wire             presetn,
+    input  wire [CFG_W-1:0] cfg_default,
+    input  wire [CFG_W-1:0] stage,
+    input  wire             snapshot,
+    output wire             epoch,
+    output wire [CFG_W-1:0] cfg_bank0,
+    output wire [CFG_W-1:0] cfg_bank1
 );
 
-  reg                  epoch_reg;
-  reg  [`TQ_CFG_W-1:0] bank0_reg;
-  reg  [`TQ_CFG_W-1:0] bank1_reg;
+  reg              epoch_reg;
+  reg  [CFG_W-1:0] bank0_reg;
+  reg  [CFG_W-1:0] bank1_reg;
 
   // Only both resets together restore the defaults, so either reset alone
   // leaves the datapath on the last committed set.
-  wire                 defaults = ~aresetn & ~presetn;
+  wire             defaults = ~aresetn & ~presetn;
 
   // the snapshot fills the bank not in use and flips the epoch to it
   always @(posedge clk) begin
