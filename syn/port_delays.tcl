@@ -4,10 +4,10 @@
 # Every port of a block or unit faces a flip-flop of a neighbour on the same
 # clock tree, so a port's launch or capture edge is that neighbour's clock
 # pin, one insertion delay after the ideal edge. Before the tree is built
-# both latencies are zero. Afterwards the flow calls tq_port_delays with the
-# smallest and largest clock arrival of the design's own registers, measured
-# on its tree by tq_tree_latency, and each bound takes the end of that range
-# that is harder for it, so the tree's skew is charged to the port.
+# the latency is zero. Afterwards the flow calls tq_port_delays with the
+# insertion delay of the design's own tree, the mean clock arrival of its
+# registers as measured by tq_tree_latency, and the budgets are kept beyond
+# that edge.
 
 # -----------------------------------------------------------------------------
 # Budgets beyond the neighbour's clock edge
@@ -19,41 +19,47 @@ proc tq_data_inputs {} {
   return [delete_from_list [all_inputs] [get_ports clk]]
 }
 
-proc tq_port_delays { latency_min latency_max } {
+proc tq_port_delays { latency } {
   set inputs  [tq_data_inputs]
   set outputs [all_outputs]
 
-  # early launch for hold, late launch for setup
-  set_input_delay  -clock clk -max [expr {$::tq_port_max + $latency_max}] $inputs
-  set_input_delay  -clock clk -min [expr {$::tq_port_min + $latency_min}] $inputs
+  # launch one insertion delay after the ideal edge
+  set_input_delay  -clock clk -max [expr {$::tq_port_max + $latency}] $inputs
+  set_input_delay  -clock clk -min [expr {$::tq_port_min + $latency}] $inputs
 
-  # early capture for setup, late capture for hold
-  set_output_delay -clock clk -max [expr {$::tq_port_max - $latency_min}] $outputs
-  set_output_delay -clock clk -min [expr {$::tq_port_min - $latency_max}] $outputs
+  # capture one insertion delay after the ideal edge
+  set_output_delay -clock clk -max [expr {$::tq_port_max - $latency}] $outputs
+  set_output_delay -clock clk -min [expr {$::tq_port_min - $latency}] $outputs
 }
 
 # -----------------------------------------------------------------------------
 # Insertion delay of the built tree
 # -----------------------------------------------------------------------------
+# Returns the mean rising clock arrival over the register clock pins, with
+# the earliest and latest arrival seen, in ps.
 proc tq_tree_latency {} {
   set pins [get_pins -of_objects [all_registers -edge_triggered] -filter "is_clock==1"]
-  set latency_min ""
-  set latency_max ""
+  set total 0.0
+  set count 0
+  set earliest ""
+  set latest ""
   foreach pin $pins {
     set early [get_property $pin arrival_min_rise]
     set late  [get_property $pin arrival_max_rise]
     if { $early eq "" || $late eq "" } {
       continue
     }
-    if { $latency_min eq "" || $early < $latency_min } {
-      set latency_min $early
+    set total [expr {$total + ($early + $late) / 2.0}]
+    incr count
+    if { $earliest eq "" || $early < $earliest } {
+      set earliest $early
     }
-    if { $latency_max eq "" || $late > $latency_max } {
-      set latency_max $late
+    if { $latest eq "" || $late > $latest } {
+      set latest $late
     }
   }
-  if { $latency_min eq "" } {
+  if { $count == 0 } {
     error "tq_tree_latency: no register clock pin has a clock arrival"
   }
-  return [list $latency_min $latency_max]
+  return [list [expr {$total / $count}] $earliest $latest]
 }

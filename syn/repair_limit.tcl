@@ -3,18 +3,18 @@
 # =============================================================================
 # Sourced before the clock tree and before global routing. Each timing
 # repair after the tree first refers the port delays to the tree's measured
-# insertion delay, so that the written constraints of every later step carry
-# them. The flow also stops hold repair at 20 % of the instance count, and
-# that cap is lifted here.
+# mean insertion delay, so that the constraints written by every later step
+# carry them. The flow also stops hold repair at 20 % of the instance count,
+# and that cap is lifted here.
 source [file join [file dirname [info script]] port_delays.tcl]
 
 if { [llength [info procs tq_flow_repair_timing_helper]] == 0 } {
   rename repair_timing_helper tq_flow_repair_timing_helper
 }
 proc repair_timing_helper { args } {
-  lassign [tq_tree_latency] latency_min latency_max
-  puts [format "Port delays referred to the clock tree, insertion delay %.1f to %.1f ps" \
-    $latency_min $latency_max]
-  tq_port_delays $latency_min $latency_max
+  lassign [tq_tree_latency] latency earliest latest
+  puts [format "Port delays referred to the clock tree: insertion delay %.1f ps\
+    (registers %.1f to %.1f ps)" $latency $earliest $latest]
+  tq_port_delays $latency
   tq_flow_repair_timing_helper {*}$args -max_buffer_percent 100
 }
