@@ -4,7 +4,8 @@
 # =============================================================================
 """Writes the C header of one block from its register table below, or
 prints the table as reStructuredText with --rst for the block's interface
-specification.  --block selects tq_pfc (the default) or tq_jetmet."""
+specification.  --block selects tq_pfc (the default), tq_jetmet or
+tq_pvfind."""
 import pathlib
 import sys
 
@@ -165,6 +166,68 @@ JM_ARRAYS = [
      "Status counter i, write 1 to bit 0 to clear"),
 ]
 
+
+# =============================================================================
+# tq_pvfind register table, in the same layout
+# =============================================================================
+PV_ID_VALUE = 0x54515056
+PV_LATENCY = 63
+PV_VERSION_MAJOR = 1
+PV_VERSION_MINOR = 0
+PV_VERSION_VALUE = PV_VERSION_MAJOR << 8 | PV_VERSION_MINOR
+PV_LINKS = ["TRK0", "TRK1", "TRK2"]
+
+PV_COUNTERS = [(f"ALIGN_{s}", f"Alignment errors on s_{s.lower()}") for s in PV_LINKS] \
+    + [(f"PROTO_{s}", f"Protocol errors on s_{s.lower()}") for s in PV_LINKS] \
+    + [("NO_VTX", "Events without a vertex word"),
+       ("VTX_SENT", "Vertex words sent"),
+       ("TRK_SEL", "Selected tracks")]
+
+PV_COUNT_BASE = 0x200
+
+PV_REGISTERS = [
+    ("ID", 0x000, "RO", PV_ID_VALUE, "Block identification", [
+        ("ID", 0, 32, PV_ID_VALUE, "ASCII TQPV")]),
+    ("LATENCY", 0x004, "RO", PV_LATENCY, "Input header to vertex word, cycles", [
+        ("L", 0, 32, PV_LATENCY, "Latency L_V of the build")]),
+    ("CTRL", 0x008, "RW", 0, "Commit and commands", [
+        ("COMMIT", 0, 1, 0, "Staging copy pending, cleared by the snapshot"),
+        ("RESYNC", 1, 1, 0, "Write 1 to clear the datapath and re-align, reads 0"),
+        ("CLEAR", 2, 1, 0, "Write 1 to clear every counter and ERR bit, reads 0")]),
+    ("REF_PORT", 0x00C, "RW", 0, "Alignment reference link", [
+        ("PORT", 0, 2, 0, "Link index used at the next alignment, 0 to 2")]),
+    ("STATE", 0x010, "RO", 0, "Frame state", [
+        ("EPOCH", 0, 1, 0, "Epoch of the newest event"),
+        ("ALIGNED", 1, 1, 0, "Block aligned")]),
+    ("EVENT", 0x014, "RO", 0, "Newest event number", [
+        ("EVENT", 0, 32, 0, "Event number, 0 at the aligning event")]),
+    ("ORBIT", 0x018, "RO", 0, "Orbit number of the newest event", [
+        ("ORBIT", 0, 32, 0, "Orbit starts since the aligning event")]),
+    ("ERR", 0x01C, "W1C", 0, "Sticky status bits", [
+        (name, index, 1, 0, f"Counter {name} has counted")
+        for index, (name, _) in enumerate(PV_COUNTERS)]),
+    ("VERSION", 0x020, "RO", PV_VERSION_VALUE, "Release", [
+        ("MAJOR", 8, 8, PV_VERSION_MAJOR, str(PV_VERSION_MAJOR)),
+        ("MINOR", 0, 8, PV_VERSION_MINOR, str(PV_VERSION_MINOR))]),
+    ("PT_MIN", 0x100, "ST", 8, "Smallest selected track pT", [
+        ("PT_MIN", 0, 14, 8, "0.25 GeV")]),
+    ("PT_MAX", 0x104, "ST", 512, "Largest track weight", [
+        ("PT_MAX", 0, 14, 512, "0.25 GeV")]),
+    ("ETA_MAX", 0x108, "ST", 550, "Largest selected eta magnitude", [
+        ("ETA_MAX", 0, 12, 550, "pi/720, unsigned")]),
+    ("WINDOW", 0x10C, "ST", 3, "Peak window width in bins", [
+        ("W", 0, 3, 3, "Bins, 1 to 4")]),
+    ("PEAK_MIN", 0x110, "ST", 1, "Smallest peak sum that gives a word", [
+        ("PEAK_MIN", 0, 16, 1, "0.25 GeV")]),
+    ("ORBIT_LEN", 0x114, "ST", 594, "Orbit length in events", [
+        ("ORBIT_LEN", 0, 10, 594, "At least 4")]),
+]
+
+PV_ARRAYS = [
+    ("COUNT", PV_COUNT_BASE, len(PV_COUNTERS), "W1C", 32,
+     "Status counter i, write 1 to bit 0 to clear"),
+]
+
 # block: header name, title, define prefix and tables
 BLOCKS = {
     "tq_pfc": dict(header="tq_pfc_regs.h", title="tarqeq-pfc register map", prefix="TQ_PFC",
@@ -173,6 +236,9 @@ BLOCKS = {
     "tq_jetmet": dict(header="tq_jetmet_regs.h", title="tq_jetmet register map",
                       prefix="TQ_JETMET", registers=JM_REGISTERS, arrays=JM_ARRAYS,
                       counters=JM_COUNTERS, count_base=JM_COUNT_BASE),
+    "tq_pvfind": dict(header="tq_pvfind_regs.h", title="tq_pvfind register map",
+                      prefix="TQ_PVFIND", registers=PV_REGISTERS, arrays=PV_ARRAYS,
+                      counters=PV_COUNTERS, count_base=PV_COUNT_BASE),
 }
 
 

@@ -1,0 +1,44 @@
+# =============================================================================
+# pv_latency.sby : tq_pvfind scheduler fixed latency
+# =============================================================================
+# k-induction, so the prove result is unbounded.  The depth below is the
+# induction length.  The window checks reach 51 cycles past a header cycle,
+# and the lemmas in the harness make them inductive within that length.
+#
+# The cover task stops at depth 12 and reaches only the start of a window,
+# because a window that reaches the peak start needs more than 52 steps.
+#
+# No width is reduced, because the schedule does not depend on the bin
+# count.  Out-of-range selects give x bits, which are made free on every
+# cycle, and that only adds behaviour.
+
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 12
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --std 1800-2017 -DFORMAL tq_ctrl_count.v tq_ctrl_cfg.v tq_ctrl_strobe.v tq_pv_ctrl_status.v tq_pv_ctrl_regs.v tq_pv_ctrl_frame.v tq_pv_ctrl.v tq_pv_ctrl_latency_fv.sv --top tq_pv_ctrl_latency_fv
+prep -top tq_pv_ctrl_latency_fv
+techmap t:$shiftx
+setundef -anyseq
+
+[files]
+../../../rtl/tq_defs.vh
+../../../rtl/tq_pv_defs.vh
+../../../rtl/tq_ctrl_count.v
+../../../rtl/tq_ctrl_cfg.v
+../../../rtl/tq_ctrl_strobe.v
+../../../rtl/tq_pv_ctrl_status.v
+../../../rtl/tq_pv_ctrl_regs.v
+../../../rtl/tq_pv_ctrl_frame.v
+../../../rtl/tq_pv_ctrl.v
+tq_pv_ctrl_latency_fv.sv
