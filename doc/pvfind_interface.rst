@@ -343,8 +343,11 @@ counters add one per occurrence. A tlast-missing error is counted on
 cycle 47 + 2. An increment that reaches its counter on cycle c is seen by a
 read whose access phase starts on cycle c + 1 or later. An increment that
 reaches a counter on a cycle with presetn low is lost, and so is one still
-in the datapath when aresetn or a resync clears it. EVENT, ORBIT and STATE
-show the newest event, its epoch included, from its cycle 1 on.
+in the datapath when aresetn or a resync clears it. A word sent on the
+first cycle of aresetn is therefore not counted by VTX_SENT. A read whose
+access phase starts on cycle 1 of an event or later returns that event's
+EVENT, ORBIT and STATE, its epoch included, and COMMIT reads 0 from cycle 2
+of the event that takes the snapshot.
 
 The outcome of requests that meet on one counter or ERR bit in one cycle
 is given in the table below.
@@ -379,7 +382,9 @@ Both together       As both above, and both banks take the reset values of
 ==================  ========================================================
 
 A snapshot that is due on the first cycle of presetn is still taken,
-because COMMIT clears at the end of that cycle. A write of CTRL.RESYNC
+because COMMIT clears at the end of that cycle. No snapshot is taken while
+aresetn is low or a resync holds the datapath, because the block is then
+unaligned. A write of CTRL.RESYNC
 holds the datapath in reset for the cycle after the write completes. The
 block then aligns again on the next orbit-start header on the REF_PORT
 link.
