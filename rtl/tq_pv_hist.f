@@ -1,0 +1,1 @@
+tq_pv_hist.v
