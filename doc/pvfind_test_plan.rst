@@ -118,6 +118,7 @@ Header with a wrong BX, and a wrong ORBIT bit     tb_pvfind.test_framing_faults
 tlast missing, a track after tlast, a header      tb_pvfind.test_framing_faults
 in mid-frame
 REF_PORT 2 with s_trk0 silent                     tb_pv_config.test_ref_port
+REF_PORT 1 with s_trk0 silent                     tb_pv_config.test_ref_port_1
 Commit with events in flight, staging write       tb_pv_config.test_commit_in_flight
 refused mid-orbit, cancel, staging write and
 COMMIT on the snapshot cycle
@@ -143,7 +144,38 @@ Unmapped offsets, RO writes, paddr[1:0] and       tb_pv_config.test_register_map
 byte strobes
 ================================================  ==========================================
 
-5 Model tests
+5 Chained test
+==============
+
+tb_chain3 runs tq_pvfind, tq_pfc and tq_jetmet on the same track links,
+with m_vtx driving tq_pfc's vertex link through four register stages and
+tq_pfc's streams driving tq_jetmet (dv/top_pv/tq_chain3.v). Every output of
+the three blocks is compared on every cycle with the three models in
+series, and every APB read with the model of its block. Its tests are
+listed below.
+
+===================================  ==========================================  ==========================================
+Feature                              Test                                        Checks
+===================================  ==========================================  ==========================================
+Vertex word used by its own event    tb_chain3.test_chain_events                 12 events with primary vertices more
+                                                                                 than 60 LSB apart and one full event.
+                                                                                 Each tq_pfc header has VTX_MISS clear and
+                                                                                 the Z0 of its own event's word, and the
+                                                                                 stimulus is checked to change every
+                                                                                 event's candidates when a word is
+                                                                                 applied to the next event
+Latency through the chain            every tb_chain3 test                        L_V of 63 with the word on tq_pfc's
+                                                                                 cycle 67, L of 133 and L_J of 150
+tq_pfc reset alone and realigned     tb_chain3.test_pfc_reset_alone              tq_pfc aresetn alone mid-orbit, an ID
+                                                                                 read on the first cycle after it,
+                                                                                 realignment on the next orbit start,
+                                                                                 VTX_UNMATCHED up by exactly one
+Vertex finding on generator events   tb_chain3.test_vertex_efficiency            Share of 30 events within 20 LSB of the
+                                                                                 true primary vertex, events without a
+                                                                                 word, all outputs compared
+===================================  ==========================================  ==========================================
+
+6 Model tests
 =============
 
 The model's own tests are listed below. They run under pytest with the
