@@ -26,6 +26,11 @@ The units form the pipeline below.
                               +-> tq_jm_met ------------------------------------^
    APB <-> tq_jm_ctrl (alignment, counters, schedule, banks, registers, status)
 
+tq_jm_ctrl is built on tq_pfc's control modules at the widths of tq_jetmet:
+the saturating status counter (tq_ctrl_count), the configuration banks
+(tq_ctrl_cfg) and the strobe generator (tq_ctrl_strobe, one region per
+event).
+
 Notation. Numbers are integers. ``a >> n`` is a floor shift, ``min`` and
 ``max`` are the usual ones, and ``mod`` returns a value in [0, m). Cycle c
 of an event is c cycles after the cycle on which its header beats are
@@ -196,6 +201,12 @@ Each engine holds its copy of the bank from cycle 49 of its event to cycle
 for the event two later. The seed search, the cone test and the mask update
 fit in the 7-cycle loop, and the pT sums of the jets are formed by a
 pipelined adder tree outside the loop.
+
+A strobe is registered from the event history on the cycle before it is
+issued. A strobe that falls due on the first cycle of a datapath reset is
+still issued, where tq_pfc holds it low (RESET_MASK of tq_ctrl_strobe
+cleared). The header fields of an event are fetched for tq_jm_outsort by a
+strobe on cycle 143, one cycle before its rank strobe.
 
 7 Invariants
 ============

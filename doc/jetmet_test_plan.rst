@@ -35,9 +35,10 @@ tq_pfc and on into tq_jetmet. The tq_pfc model feeds the tq_jetmet model,
 both blocks are compared with their models, and every event must reach m_jet
 exactly the sum of the two latencies after its tq_pfc input header.
 
-The unit benches tb_jm_ingress, tb_jm_cone, tb_jm_met, tb_jm_outsort,
-tb_jm_ctrl and tb_jm_ctrl_count check each unit against a reference of their
-own, with the unit's checker bound where it has one.
+The unit benches tb_jm_ingress, tb_jm_cone, tb_jm_met, tb_jm_outsort and
+tb_jm_ctrl check each unit against a reference of their own, with the unit's
+checker bound where it has one. tb_ctrl_count checks the shared status
+counter at tq_jetmet's one-bit increment.
 
 Cover points are named ``cover property`` statements in tq_jetmet_cover,
 bound into tq_jetmet. They are listed with the features in sections 4 and 6,
@@ -145,8 +146,8 @@ Register map and bus timing        tb_jm_config.test_register_map,              
                                    tb_jm_ctrl.test_apb_timing
 Status counters and sticky bits    tb_jm_config.test_counter_rules,                   c_clear
                                    tb_jm_ctrl.test_counter_same_cycle,
-                                   tb_jm_ctrl_count.test_saturation,
-                                   tb_jm_ctrl_count.test_random
+                                   tb_ctrl_count.saturation_single_steps,
+                                   tb_ctrl_count.random_with_resets
 Random traffic, faults and resets  tb_jm_config.test_random_traffic/seed=3,
                                    tb_jm_config.test_random_traffic/seed=11,
                                    tb_jm_ctrl.test_random_traffic
@@ -250,7 +251,7 @@ Reset in traffic in every unit     tb_jm_ingress.reset_mid_frame,
                                    tb_jm_cone.reset_mid_event,
                                    tb_jm_met.reset_mid_event,
                                    tb_jm_outsort.reset_in_flight,
-                                   tb_jm_ctrl_count.test_random
+                                   tb_ctrl_count.random_with_resets
 =================================  =================================================  ========================
 
 7 Proofs

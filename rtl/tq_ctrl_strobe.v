@@ -12,7 +12,8 @@ module tq_ctrl_strobe #(
     parameter HIST       = 4,
     parameter PHASE_W    = 6,
     parameter REGION_W   = `TQ_REGION_W,
-    parameter TAG_W      = `TQ_TAG_W
+    parameter TAG_W      = `TQ_TAG_W,
+    parameter RESET_MASK = 1
 ) (
     input  wire                  clk,
     input  wire                  rst_n,
@@ -83,8 +84,17 @@ module tq_ctrl_strobe #(
     tag_reg    <= tag_next;
   end
 
-  // Kept low on the first reset cycle, because no unit may start on the edge that clears it.
-  assign strobe = strobe_reg & rst_n;
+  // RESET_MASK keeps the strobe low on the first reset cycle, because no unit
+  // may start on the edge that clears it. With RESET_MASK cleared the register
+  // is passed as it stands, which is the timing of tq_jetmet's schedule.
+  generate
+    if (RESET_MASK) begin : g_mask
+      assign strobe = strobe_reg & rst_n;
+    end else begin : g_pass
+      assign strobe = strobe_reg;
+    end
+  endgenerate
+
   assign region = region_reg;
   assign tag    = tag_reg;
 

@@ -126,7 +126,9 @@ module tq_jm_ctrl #(
       .sticky_clear(sticky_clear)
   );
 
-  tq_jm_ctrl_cfg u_cfg (
+  tq_ctrl_cfg #(
+      .CFG_W(`TQJ_CFG_W)
+  ) u_cfg (
       .clk        (clk),
       .aresetn    (aresetn),
       .presetn    (presetn),

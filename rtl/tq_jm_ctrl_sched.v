@@ -48,79 +48,120 @@ module tq_jm_ctrl_sched #(
   // Strobes
   // ===========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                  met_hit;
-  wire [`TQJ_TAG_W-1:0] met_tag_next;
+  wire                  met_region;
   wire [`TQJ_TAG_W-1:0] met_tag;
-  wire                  load_hit;
-  wire [`TQJ_TAG_W-1:0] load_tag_next;
+  wire                  load_region;
+  wire                  fetch_region;
+  wire                  rank_region;
   wire [`TQJ_TAG_W-1:0] rank_tag;
-  wire                  take_hit;
-  wire [`TQJ_TAG_W-1:0] take_tag_next;
+  wire                  take_region;
   wire [`TQJ_TAG_W-1:0] take_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  tq_jm_ctrl_strobe #(
-      .TIME  (`TQJ_T_MET_START),
-      .HIST  (HIST),
-      .BEAT_W(BEAT_W)
+  tq_ctrl_strobe #(
+      .TIME      (`TQJ_T_MET_START),
+      .T_HDR     (`TQJ_T_ING_HDR),
+      .FRAME     (`TQJ_FRAME),
+      .REGIONS   (1),
+      .HIST      (HIST),
+      .PHASE_W   (BEAT_W),
+      .REGION_W  (1),
+      .TAG_W     (`TQJ_TAG_W),
+      .RESET_MASK(0)
   ) u_met (
       .clk            (clk),
       .rst_n          (rst_n),
-      .beat_next      (beat_next),
+      .phase_next     (beat_next),
       .hist_next      (hist_next),
       .hist_valid_next(hist_valid_next),
-      .hit_next       (met_hit),
-      .tag_next       (met_tag_next),
       .strobe         (met_start),
+      .region         (met_region),
       .tag            (met_tag)
   );
 
-  tq_jm_ctrl_strobe #(
-      .TIME  (`TQJ_T_LOAD),
-      .HIST  (HIST),
-      .BEAT_W(BEAT_W)
+  tq_ctrl_strobe #(
+      .TIME      (`TQJ_T_LOAD),
+      .T_HDR     (`TQJ_T_ING_HDR),
+      .FRAME     (`TQJ_FRAME),
+      .REGIONS   (1),
+      .HIST      (HIST),
+      .PHASE_W   (BEAT_W),
+      .REGION_W  (1),
+      .TAG_W     (`TQJ_TAG_W),
+      .RESET_MASK(0)
   ) u_load (
       .clk            (clk),
       .rst_n          (rst_n),
-      .beat_next      (beat_next),
+      .phase_next     (beat_next),
       .hist_next      (hist_next),
       .hist_valid_next(hist_valid_next),
-      .hit_next       (load_hit),
-      .tag_next       (load_tag_next),
       .strobe         (cone_load),
+      .region         (load_region),
       .tag            (cone_load_tag)
   );
 
-  tq_jm_ctrl_strobe #(
-      .TIME  (`TQJ_T_RANK),
-      .HIST  (HIST),
-      .BEAT_W(BEAT_W)
+  // header fields fetched one cycle ahead of os_rank
+  tq_ctrl_strobe #(
+      .TIME      (`TQJ_T_RANK - 1),
+      .T_HDR     (`TQJ_T_ING_HDR),
+      .FRAME     (`TQJ_FRAME),
+      .REGIONS   (1),
+      .HIST      (HIST),
+      .PHASE_W   (BEAT_W),
+      .REGION_W  (1),
+      .TAG_W     (`TQJ_TAG_W),
+      .RESET_MASK(0)
+  ) u_fetch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .phase_next     (beat_next),
+      .hist_next      (hist_next),
+      .hist_valid_next(hist_valid_next),
+      .strobe         (rank_next),
+      .region         (fetch_region),
+      .tag            (rank_tag_next)
+  );
+
+  tq_ctrl_strobe #(
+      .TIME      (`TQJ_T_RANK),
+      .T_HDR     (`TQJ_T_ING_HDR),
+      .FRAME     (`TQJ_FRAME),
+      .REGIONS   (1),
+      .HIST      (HIST),
+      .PHASE_W   (BEAT_W),
+      .REGION_W  (1),
+      .TAG_W     (`TQJ_TAG_W),
+      .RESET_MASK(0)
   ) u_rank (
       .clk            (clk),
       .rst_n          (rst_n),
-      .beat_next      (beat_next),
+      .phase_next     (beat_next),
       .hist_next      (hist_next),
       .hist_valid_next(hist_valid_next),
-      .hit_next       (rank_next),
-      .tag_next       (rank_tag_next),
       .strobe         (os_rank),
+      .region         (rank_region),
       .tag            (rank_tag)
   );
 
   // The output stage reports its flags on the output header cycle.
-  tq_jm_ctrl_strobe #(
-      .TIME  (`TQJ_LATENCY),
-      .HIST  (HIST),
-      .BEAT_W(BEAT_W)
+  tq_ctrl_strobe #(
+      .TIME      (`TQJ_LATENCY),
+      .T_HDR     (`TQJ_T_ING_HDR),
+      .FRAME     (`TQJ_FRAME),
+      .REGIONS   (1),
+      .HIST      (HIST),
+      .PHASE_W   (BEAT_W),
+      .REGION_W  (1),
+      .TAG_W     (`TQJ_TAG_W),
+      .RESET_MASK(0)
   ) u_take (
       .clk            (clk),
       .rst_n          (rst_n),
-      .beat_next      (beat_next),
+      .phase_next     (beat_next),
       .hist_next      (hist_next),
       .hist_valid_next(hist_valid_next),
-      .hit_next       (take_hit),
-      .tag_next       (take_tag_next),
       .strobe         (stat_take),
+      .region         (take_region),
       .tag            (take_tag)
   );
 

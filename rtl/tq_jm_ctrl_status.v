@@ -38,7 +38,8 @@ module tq_jm_ctrl_status #(
   genvar i;
   generate
     for (i = 0; i < `TQJ_NCOUNT; i = i + 1) begin : g_count
-      tq_jm_ctrl_count #(
+      tq_ctrl_count #(
+          .INC_W(1),
           .CNT_W(CNT_W)
       ) u_count (
           .clk  (clk),

@@ -26,19 +26,20 @@ cover: depth 12
 smtbmc yices
 
 [script]
-read_slang --std 1800-2017 -DFORMAL tq_jm_ctrl_count.v tq_jm_ctrl_status.v tq_jm_ctrl_cfg.v tq_jm_ctrl_regs.v tq_jm_ctrl_frame.v tq_jm_ctrl_strobe.v tq_jm_ctrl_sched.v tq_jm_ctrl_event.v tq_jm_ctrl.v tq_jm_ctrl_latency_fv.sv --top tq_jm_ctrl_latency_fv
+read_slang --std 1800-2017 -DFORMAL tq_ctrl_count.v tq_ctrl_cfg.v tq_ctrl_strobe.v tq_jm_ctrl_status.v tq_jm_ctrl_regs.v tq_jm_ctrl_frame.v tq_jm_ctrl_sched.v tq_jm_ctrl_event.v tq_jm_ctrl.v tq_jm_ctrl_latency_fv.sv --top tq_jm_ctrl_latency_fv
 prep -top tq_jm_ctrl_latency_fv
 techmap t:$shiftx
 setundef -anyseq
 
 [files]
+../../../rtl/tq_defs.vh
 ../../../rtl/tq_jm_defs.vh
-../../../rtl/tq_jm_ctrl_count.v
+../../../rtl/tq_ctrl_count.v
+../../../rtl/tq_ctrl_cfg.v
+../../../rtl/tq_ctrl_strobe.v
 ../../../rtl/tq_jm_ctrl_status.v
-../../../rtl/tq_jm_ctrl_cfg.v
 ../../../rtl/tq_jm_ctrl_regs.v
 ../../../rtl/tq_jm_ctrl_frame.v
-../../../rtl/tq_jm_ctrl_strobe.v
 ../../../rtl/tq_jm_ctrl_sched.v
 ../../../rtl/tq_jm_ctrl_event.v
 ../../../rtl/tq_jm_ctrl.v

@@ -27,20 +27,21 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --std 1800-2017 -DFORMAL tq_jm_ctrl_count.v tq_jm_ctrl_status.v tq_jm_ctrl_cfg.v tq_jm_ctrl_regs.v tq_jm_ctrl_frame.v tq_jm_ctrl_strobe.v tq_jm_ctrl_sched.v tq_jm_ctrl_event.v tq_jm_ctrl.v tq_jm_met_lane.v tq_jm_met_cordic.v tq_jm_met.v m45_fv.sv --top m45_fv
+read_slang --std 1800-2017 -DFORMAL tq_ctrl_count.v tq_ctrl_cfg.v tq_ctrl_strobe.v tq_jm_ctrl_status.v tq_jm_ctrl_regs.v tq_jm_ctrl_frame.v tq_jm_ctrl_sched.v tq_jm_ctrl_event.v tq_jm_ctrl.v tq_jm_met_lane.v tq_jm_met_cordic.v tq_jm_met.v m45_fv.sv --top m45_fv
 prep -top m45_fv
 techmap t:$shiftx
 setundef -anyseq
 
 [files]
+../../../rtl/tq_defs.vh
 ../../../rtl/tq_jm_defs.vh
 ../../../rtl/tq_jm_trig_rom.vh
-../../../rtl/tq_jm_ctrl_count.v
+../../../rtl/tq_ctrl_count.v
+../../../rtl/tq_ctrl_cfg.v
+../../../rtl/tq_ctrl_strobe.v
 ../../../rtl/tq_jm_ctrl_status.v
-../../../rtl/tq_jm_ctrl_cfg.v
 ../../../rtl/tq_jm_ctrl_regs.v
 ../../../rtl/tq_jm_ctrl_frame.v
-../../../rtl/tq_jm_ctrl_strobe.v
 ../../../rtl/tq_jm_ctrl_sched.v
 ../../../rtl/tq_jm_ctrl_event.v
 ../../../rtl/tq_jm_ctrl.v

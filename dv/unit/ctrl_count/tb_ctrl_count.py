@@ -175,6 +175,37 @@ async def reset_mid_count(dut):
     assert bench.model.value == 1
 
 
+@cocotb.test()
+async def saturation_single_steps(dut):
+    """Single increments up to 2^32 - 1, held there, then cleared with and without an increment."""
+    bench = Bench(dut, 5)
+    await bench.start()
+    await bench.deposit(COUNT_MAX - 3)
+    for _ in range(8):
+        await bench.step(inc=1)
+    assert bench.model.value == COUNT_MAX
+    await bench.step(inc=0)
+    await bench.step(inc=1, clear=1)
+    assert bench.model.value == 1
+    await bench.deposit(COUNT_MAX)
+    await bench.step(inc=0, clear=1)
+    assert bench.model.value == 0
+
+
+@cocotb.test()
+async def random_with_resets(dut):
+    """Random single increments, clears and resets, near zero and near the top."""
+    bench = Bench(dut, 6)
+    await bench.start()
+    rng = bench.rng
+    for step in range(3000):
+        if step % 500 == 250:
+            await bench.deposit(COUNT_MAX - rng.randrange(4))
+        draw = rng.random()
+        await bench.step(inc=int(rng.random() < 0.6), clear=int(draw < 0.05),
+                         rst_n=int(draw < 0.98))
+    assert bench.cycles > 3000
+
 if __name__ == "__main__":
     sources = tqrun.read_filelist(tqrun.RTL / "tq_ctrl.f")
     for inc_w in (1, WIDE_INC_W):
