@@ -131,3 +131,42 @@ J5     Minor     A saturated jet pT had no flag of its own    JET_SAT header bit
                  in the output                                (tq_jetmet interface specification,         tb_jm_cone.saturation,
                                                               sections "Header word" and "Status")        tq_jm_outsort_chk a_stat_jet_sat
 =====  ========  ===========================================  ==========================================  ==============================================
+
+5 tq_pvfind
+===========
+
+The tq_pvfind plan was reviewed in the same way before its design work, by
+a reviewer who read the requirements, the plan and tq_pfc's interface
+specification. The benches are tb_pvfind, tb_pv_config, tb_pv_reduced and
+tb_chain3, and tq_pvfind_chk is the top-level bound checker. The findings
+and their coverage are listed below.
+
+=====  ========  ===========================================  ==========================================  ==============================================
+No.    Severity  Failing case                                 Fix                                         Covered by
+=====  ========  ===========================================  ==========================================  ==============================================
+P1     Serious   The word took its BX from the counters,      The BX is latched on each event's cycle 1   tq_pvfind_chk a_word_bx and a_start_tag,
+                 which step to event N+1 on cycle 48 of N,    and travels in the event tag to the word    tq_pv_peak_chk (word BX equal to the start
+                 so N's word filled tq_pfc's slot for N+1     (tq_pvfind design specification, section    tag's), tb_chain3.test_chain_events
+                 and every event used the previous vertex     "Configuration epoch")
+P2     Minor     A missing cycle-0 beat was both a protocol   A missing or malformed cycle-0 beat is a    tb_pvfind.test_framing_faults,
+                 error dropping the link and an alignment     protocol error and drops the link, an       test_pvfind_model.test_model_framing,
+                 error whose tracks were still used           alignment error is only a BX or ORBIT       tb_pv_ingress framing faults
+                                                              mismatch
+P3     Minor     Three compare levels of the maximum tree     Two levels a cycle, four cycles for 256     make synth BLOCK=tq_pvfind, slack of u_peak
+                 per cycle took about 3.45 ns                 sums
+P4     Minor     A z0 clamp that could never fire, with       No clamp, floor(4N / S) by four restoring   tb_pvfind.test_bin_edges,
+                 unreachable branches                         steps, z0 equal to the double-precision     test_pvfind_model.test_z0_matches_double,
+                                                              value                                       tb_pv_peak (bins 0 and last, random windows
+                                                                                                          against double precision)
+P5     Minor     With s_trk0 down tq_pvfind never aligned     REF_PORT register                           tb_pv_config.test_ref_port,
+                                                                                                          tb_pv_config.test_ref_port_1
+P6     Minor     After tq_pfc realigns, the word of the       Stated for chained use, one VTX_UNMATCHED   tb_chain3.test_pfc_reset_alone
+                 event before its aligning event finds no     after each tq_pfc alignment (tq_pvfind
+                 open slot                                    interface specification, section "Chained
+                                                              use")
+P7     Minor     A word loaded on the cycle before aresetn    m_vtx tvalid low from the cycle after the   tb_pv_config.test_areset_on_word,
+                 is presented on the first reset cycle        first reset cycle, the word on that cycle   tb_pv_config.test_areset_before_word,
+                                                              is sent and correct                         tq_pvfind_chk a_reset_quiet
+P8     Minor     The size was underestimated and each large   Whole-block layout at 32 bins of 32 z0      make pnr BLOCK=tq_pvfind, tb_pv_reduced,
+                 unit alone is over 40,000 cells              LSB                                         make gates BLOCK=tq_pvfind
+=====  ========  ===========================================  ==========================================  ==============================================
