@@ -150,14 +150,14 @@ P1     Serious   The word took its BX from the counters,      The BX is latched 
                  and every event used the previous vertex     "Configuration epoch")
 P2     Minor     A missing cycle-0 beat was both a protocol   A missing or malformed cycle-0 beat is a    tb_pvfind.test_framing_faults,
                  error dropping the link and an alignment     protocol error and drops the link, an       test_pvfind_model.test_model_framing,
-                 error whose tracks were still used           alignment error is only a BX or ORBIT       tb_pv_ingress framing faults
+                 error whose tracks were still used           alignment error is only a BX or ORBIT       tb_pv_ingress.framing_faults
                                                               mismatch
 P3     Minor     Three compare levels of the maximum tree     Two levels a cycle, four cycles for 256     make synth BLOCK=tq_pvfind, slack of u_peak
                  per cycle took about 3.45 ns                 sums
 P4     Minor     A z0 clamp that could never fire, with       No clamp, floor(4N / S) by four restoring   tb_pvfind.test_bin_edges,
                  unreachable branches                         steps, z0 equal to the double-precision     test_pvfind_model.test_z0_matches_double,
-                                                              value                                       tb_pv_peak (bins 0 and last, random windows
-                                                                                                          against double precision)
+                                                              value                                       tb_pv_peak.edge_bins,
+                                                                                                          tb_pv_peak.random_windows
 P5     Minor     With s_trk0 down tq_pvfind never aligned     REF_PORT register                           tb_pv_config.test_ref_port,
                                                                                                           tb_pv_config.test_ref_port_1
 P6     Minor     After tq_pfc realigns, the word of the       Stated for chained use, one VTX_UNMATCHED   tb_chain3.test_pfc_reset_alone
