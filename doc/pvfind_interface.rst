@@ -12,7 +12,8 @@ tq_pvfind interface specification
 tq_pvfind finds the primary vertex of every event of one detector sector.
 It reads the three track links that tq_pfc reads and sends at most one
 vertex word per event on m_vtx, exactly L_V cycles after the event's input
-header, with L_V = 63. The word is the one tq_pfc takes on its vertex link.
+header, with L_V = 63 at full size. The layout build, with 32 bins, has
+L_V = 64, and the LATENCY register gives the value of the build. The word is the one tq_pfc takes on its vertex link.
 A new event arrives every 48 cycles. No stream has TREADY, so nothing is
 ever stalled. Configuration and status are on an APB4 slave. Everything is
 synchronous to clk. The arithmetic behind the vertex word is in the design
@@ -393,8 +394,8 @@ link.
 =============
 
 When m_vtx drives tq_pfc's vertex link and both blocks read the same track
-links, every word reaches tq_pfc on cycle 63 of its event, inside tq_pfc's
-vertex window. After tq_pfc alone is reset or resynced and aligns again
+links, every word reaches tq_pfc on cycle L_V of its event plus the
+register stages between them, inside tq_pfc's vertex window of 72 cycles. After tq_pfc alone is reset or resynced and aligns again
 while tq_pvfind stays aligned, the word of the event before tq_pfc's
 aligning event reaches tq_pfc with no open slot, so tq_pfc counts exactly
 one VTX_UNMATCHED after each such alignment.
