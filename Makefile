@@ -5,8 +5,9 @@
 PYTHON    ?= python3
 RTL       ?= rtl
 BUILD     ?= build
-BLOCKS    := tq_pfc tq_jetmet
+BLOCKS    := tq_pfc tq_jetmet tq_pvfind
 FLOW_HOME ?= /opt/orfs/flow
+TIMES     ?= $(BUILD)/times.log
 
 # abc can hang under a long TMPDIR
 export TMPDIR := /tmp
@@ -16,46 +17,66 @@ export TMPDIR := /tmp
 
 all: lint elab test
 
+# Under make -j the long targets wait for lint and elab when those are goals
+# too, so that a design that does not build stops the run early. Their own
+# jobs share make's job slots.
+test formal mutants coverage: | $(filter lint elab,$(MAKECMDGOALS))
+
+# -----------------------------------------------------------------------------
+# Target times
+# -----------------------------------------------------------------------------
+# $(call timed,command) runs the command in one shell, prints its wall time
+# and appends the target, start and end time and exit code to $(TIMES)
+NOW   = date +%s.%N
+timed = @mkdir -p $(dir $(TIMES)); echo '$(strip $(1))'; start=$$($(NOW)); \
+        ( $(1) ); status=$$?; end=$$($(NOW)); \
+        echo "$@ $$start $$end $$status" >> $(TIMES); \
+        awk -v s=$$start -v e=$$end 'BEGIN { printf "make: $@ %.1f s\n", e - s }'; \
+        exit $$status
+
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
+# A block without waivers has no .vlt file.
 lint: $(addprefix lint-,$(BLOCKS))
 
 lint-%:
-	verilator --lint-only -Wall -I$(RTL) $(RTL)/$*.vlt -F $(RTL)/$*.f --top-module $*
-	slang -I$(RTL) -F $(RTL)/$*.f --top $* -Wextra -Werror -q
+	$(call timed,verilator --lint-only -Wall -I$(RTL) $(wildcard $(RTL)/$*.vlt) \
+	  -F $(RTL)/$*.f --top-module $* && \
+	  slang -I$(RTL) -F $(RTL)/$*.f --top $* -Wextra -Werror -q)
 
 # -----------------------------------------------------------------------------
 # Elaboration checks
 # -----------------------------------------------------------------------------
+# Yosys exits on the first error, so its status is left to check_elab.py,
+# which reads the log.
 elab: $(addprefix elab-,$(BLOCKS))
 
 elab-%:
-	mkdir -p $(BUILD)/elab
-	rm -f $(BUILD)/elab/$*.log
-	-RTL=$(RTL) TOP=$* yosys -q -l $(BUILD)/elab/$*.log -c scripts/elab.tcl > /dev/null
-	$(PYTHON) scripts/check_elab.py $(BUILD)/elab/$*.log
+	$(call timed,mkdir -p $(BUILD)/elab && rm -f $(BUILD)/elab/$*.log && \
+	  { RTL=$(RTL) TOP=$* yosys -q -l $(BUILD)/elab/$*.log -c scripts/elab.tcl > /dev/null; \
+	  $(PYTHON) scripts/check_elab.py $(BUILD)/elab/$*.log; })
 
 # -----------------------------------------------------------------------------
 # Simulation
 # -----------------------------------------------------------------------------
 test:
-	$(PYTHON) scripts/run_benches.py
+	$(call timed,$(PYTHON) scripts/run_benches.py)
 
 coverage:
-	$(PYTHON) scripts/run_benches.py --coverage
+	$(call timed,$(PYTHON) scripts/run_benches.py --coverage)
 
 # -----------------------------------------------------------------------------
 # Proofs
 # -----------------------------------------------------------------------------
 formal:
-	$(PYTHON) scripts/run_formal.py
+	$(call timed,$(PYTHON) scripts/run_formal.py)
 
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
 mutants:
-	$(PYTHON) scripts/mutants.py run
+	$(call timed,$(PYTHON) scripts/mutants.py run)
 
 # -----------------------------------------------------------------------------
 # ASAP7 flow
@@ -91,8 +112,10 @@ clean:
 # BLOCK picks the block, tq_pfc by default.
 GATES_HOME_tq_pfc    = $(abspath $(BUILD)/gates)
 GATES_HOME_tq_jetmet = $(abspath $(BUILD)/gates_jm)
+GATES_HOME_tq_pvfind = $(abspath $(BUILD)/gates_pv)
 GATES_RUN_tq_pfc     = dv/gates/run_gates.py
 GATES_RUN_tq_jetmet  = dv/gates/run_jm_gates.py
+GATES_RUN_tq_pvfind  = dv/gates/run_pv_gates.py
 GATES_HOME           = $(GATES_HOME_$(BLOCK))
 GATES_NET            = $(GATES_HOME)/results/asap7/$(BLOCK)/base/1_2_yosys.v
 

@@ -3,15 +3,16 @@
 # mutants.py : draw one-line RTL faults and run them against the benches
 # =============================================================================
 import argparse
-import concurrent.futures
 import csv
 import hashlib
+import json
 import os
 import pathlib
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
@@ -19,13 +20,16 @@ RTL = ROOT / "rtl"
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WORK = pathlib.Path(os.environ.get("TQ_MUTANTS_DIR", ROOT / "build" / "mutants")).resolve()
 
-# units of each block, named after their file lists rtl/tq_<unit>.f
+# units of each block, named after their file lists rtl/tq_<unit>.f, and
+# whether a unit is drawn from its own files alone (tq_<unit>*.v), for units
+# that list files of another block
 BLOCKS = {
-    "pfc":    ("ctrl", "ingress", "regbuf", "link", "vtxassoc", "puppi", "outsort"),
-    "jetmet": ("jm_ctrl", "jm_ingress", "jm_cone", "jm_met", "jm_outsort"),
+    "pfc":    (("ctrl", "ingress", "regbuf", "link", "vtxassoc", "puppi", "outsort"), False),
+    "jetmet": (("jm_ctrl", "jm_ingress", "jm_cone", "jm_met", "jm_outsort"),          False),
+    "pvfind": (("pv_ingress", "pv_hist", "pv_peak", "pv_ctrl"),                        True),
 }
-UNITS = BLOCKS["pfc"] + BLOCKS["jetmet"]
-TOPS = ("tq_pfc.v", "tq_jetmet.v")
+UNITS = sum((units for units, _ in BLOCKS.values()), ())
+TOPS = ("tq_pfc.v", "tq_jetmet.v", "tq_pvfind.v")
 COLUMNS = ("id", "unit", "file", "line", "class", "old", "new", "bench", "testcase", "status",
            "reason")
 # rows that are kept in the table but not run, each with its reason
@@ -36,6 +40,7 @@ TIMEOUT = 3600
 
 sys.path.insert(0, str(ROOT / "dv" / "common"))
 from tqrun import read_filelist  # noqa: E402
+from run_benches import Slots, bench_list, dispatch, history, job_count, longest_first  # noqa: E402
 
 CONTROL = re.compile(r"(valid|strobe|start|state|count|cnt|rst|reset|tag|sof|"
                      r"last|hdr|run|freeze|rel)(?![A-Za-z])", re.I)
@@ -162,12 +167,16 @@ def options(code):
 # -----------------------------------------------------------------------------
 # Drawing
 # -----------------------------------------------------------------------------
-def unit_files(units):
+def unit_files(units, own):
     files = {}
     for unit in units:
         listing = RTL / f"tq_{unit}.f"
+        if not listing.is_file():
+            sys.exit(f"mutants: {listing.relative_to(ROOT)} not written yet, draw refused")
         for path in read_filelist(listing):
             path = pathlib.Path(path)
+            if own and not path.name.startswith(f"tq_{unit}"):
+                continue
             if path.suffix == ".v" and path.name not in TOPS:
                 files[path.relative_to(RTL).as_posix()] = unit
     return files
@@ -190,9 +199,9 @@ def shuffle(items, key):
     return result.stdout.splitlines()
 
 
-def draw(count, rows, units):
+def draw(count, rows, units, own):
     taken = {(row["file"], row["line"]) for row in rows}
-    files = unit_files(units)
+    files = unit_files(units, own)
     missing = [name for name in files if not (RTL / name).is_file()]
     if missing:
         sys.exit(f"mutants: {', '.join(missing)} not written yet, draw refused")
@@ -364,22 +373,40 @@ def run(ids, jobs):
     places = locate(rows)
     results = {}
 
-    def job(row):
-        start = time.monotonic()
-        status = run_one(row, places[row["id"]])
-        return row["id"], status, time.monotonic() - start
+    # Longest first from the last run's times. Without them, rows that run a
+    # whole bench go ahead of rows that run one test case.
+    times = WORK / "times.json"
+    seconds = history(times)
+    order = [row["id"] for row in chosen if not row["testcase"]]
+    order += [row["id"] for row in chosen if row["testcase"]]
+    order = longest_first(order, seconds)
+    by_id = {row["id"]: row for row in chosen}
+    lock = threading.Lock()
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for name, status, seconds in pool.map(job, chosen):
-            results[name] = status
-            print(f"{name:4} {status:12} {seconds:7.1f} s", flush=True)
+    def job(ident):
+        start = time.monotonic()
+        status = run_one(by_id[ident], places[ident])
+        elapsed = time.monotonic() - start
+        with lock:
+            results[ident] = status
+            if status in ("killed", "SURVIVED"):
+                seconds[ident] = round(elapsed, 1)
+            print(f"{ident:4} {status:12} {elapsed:7.1f} s", flush=True)
+
+    start = time.monotonic()
+    slots = Slots(jobs)
+    WORK.mkdir(parents=True, exist_ok=True)
+    large = {bench for bench, (_, big) in bench_list().items() if big}
+    dispatch([(ident, by_id[ident]["bench"] in large) for ident in order], job, slots)
+    times.write_text(json.dumps(seconds, indent=1, sort_keys=True) + "\n")
     print()
     show(chosen, results, places)
 
     tally = {}
     for status in results.values():
         tally[status] = tally.get(status, 0) + 1
-    print("\nmutants: " + ", ".join(f"{count} {status}" for status, count in sorted(tally.items())))
+    print("\nmutants: " + ", ".join(f"{count} {status}" for status, count in sorted(tally.items()))
+          + f", {time.monotonic() - start:.1f} s on {slots.cap} slots")
     bad = [i for i, status in results.items() if status not in ("killed", "no bench") + RETIRED]
 
     # retired rows need a reason, and at most two may be waived
@@ -403,8 +430,8 @@ def main():
                              help="draw over the units of this block")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
-    run_parser.add_argument("-j", "--jobs", type=int, default=min(4, os.cpu_count() or 1),
-                            help="mutants run at once")
+    run_parser.add_argument("-j", "--jobs", type=int, default=job_count(os.environ.get("TQ_JOBS")),
+                            help="mutants run at once, the cores or make's -j unless given")
     bench_parser = sub.add_parser("bench", help="set the bench of a unit's rows")
     bench_parser.add_argument("unit", choices=UNITS)
     bench_parser.add_argument("bench")
@@ -421,7 +448,7 @@ def main():
     if options_.command == "draw":
         if rows and not options_.add:
             sys.exit("mutants: the table exists, later draws only add rows (draw --add N)")
-        rows = draw(options_.add or COUNT, rows, BLOCKS[options_.block])
+        rows = draw(options_.add or COUNT, rows, *BLOCKS[options_.block])
         save(rows)
         show(rows)
         return 0
@@ -440,7 +467,7 @@ def main():
     if options_.command == "show":
         show(rows, places=locate(rows))
         return 0
-    return run(set(options_.ids), max(1, options_.jobs))
+    return run(set(options_.ids), options_.jobs)
 
 
 if __name__ == "__main__":

@@ -3,54 +3,228 @@
 # run_benches.py : model tests, unit and top-level testbenches, coverage
 # =============================================================================
 import argparse
+import atexit
+import concurrent.futures
+import fcntl
+import json
 import os
 import pathlib
 import re
+import shlex
 import shutil
 import subprocess
 import sys
+import tempfile
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 BUILD = ROOT / "build"
 TIMEOUT = 1800
 TARGET = 90.0
+
+# Large builds at once, across every target. The C++ build of tq_pfc with
+# coverage runs two compilers of up to 1.2 GB each.
+LARGE_BUILDS = 4
+
 # cover modules and the RTL files of each block
 BLOCKS = {
-    "tq_pfc": ("tq_pfc_cover", re.compile(r"^tq_(?!jm_|jetmet)")),
+    "tq_pfc":    ("tq_pfc_cover",    re.compile(r"^tq_(?!jm_|jetmet|pv_|pvfind)")),
     "tq_jetmet": ("tq_jetmet_cover", re.compile(r"^tq_(jm_|jetmet)")),
+    "tq_pvfind": ("tq_pvfind_cover", re.compile(r"^tq_(pv_|pvfind)")),
 }
 
-# Benches that must exist; any other dv/unit/*/tb_*.py found is run as well
-REQUIRED = [
-    "dv/unit/regbuf/tb_regbuf.py",
-    "dv/unit/link/tb_link.py",
-    "dv/unit/puppi/tb_puppi.py",
-    "dv/unit/outsort/tb_outsort.py",
-    "dv/top/tb_top.py",
-    "dv/top/tb_reduced.py",
-    "dv/top_jm/tb_jetmet.py",
-    "dv/top_jm/tb_jm_reduced.py",
-    "dv/top_jm/tb_chain.py",
+# Benches that must exist, longest first. Other unit benches
+# (dv/unit/*/tb_*.py) and model tests (dv/model/test_*.py) that are found run
+# as well, the benches with coverage.
+#
+# The layout sizes build other logic than the full size, and the chains
+# repeat the blocks' own top-level benches, so these run in make test alone.
+# A large bench builds tq_pfc or tq_jetmet whole.
+BENCHES = [
+    # bench                                    coverage  large
+    ("dv/top_jm/tb_chain.py",                  False,    True),
+    ("dv/top_pv/tb_chain3.py",                 False,    True),
+    ("dv/top/tb_top.py",                       True,     True),
+    ("dv/top/tb_reduced.py",                   False,    True),
+    ("dv/top_pv/tb_pv_config.py",              True,     False),
+    ("dv/unit/pv_peak/tb_pv_peak.py",          True,     False),
+    ("dv/top_pv/tb_pvfind.py",                 True,     False),
+    ("dv/top_jm/tb_jetmet.py",                 True,     True),
+    ("dv/unit/pv_ingress/tb_pv_ingress.py",    True,     False),
+    ("dv/unit/link/tb_link.py",                True,     False),
+    ("dv/unit/outsort/tb_outsort.py",          True,     False),
+    ("dv/unit/regbuf/tb_regbuf.py",            True,     False),
+    ("dv/top_jm/tb_jm_reduced.py",             False,    True),
+    ("dv/top_pv/tb_pv_reduced.py",             False,    False),
+    ("dv/unit/puppi/tb_puppi.py",              True,     False),
+    ("dv/unit/pv_ctrl/tb_pv_ctrl.py",          True,     False),
+    ("dv/model/test_model.py",                 False,    False),
+    ("dv/model/test_jetmet_model.py",          False,    False),
+    ("dv/model/test_pvfind_model.py",          False,    False),
 ]
-MODEL = "dv/model/test_model.py"
 
-# The layout capacities build other logic than the full size, so those
-# benches run without coverage and stay out of the full-size figures. The
-# chain repeats the two blocks' own top-level benches and runs without it too.
-REDUCED = "dv/top/tb_reduced.py"
-NO_COVERAGE = (REDUCED, "dv/top_jm/tb_jm_reduced.py", "dv/top_jm/tb_chain.py")
-TOP = ["dv/top/tb_top.py", REDUCED, "dv/top_jm/tb_jetmet.py", "dv/top_jm/tb_jm_reduced.py",
-       "dv/top_jm/tb_chain.py"]
+
+# -----------------------------------------------------------------------------
+# Job slots
+# -----------------------------------------------------------------------------
+def jobserver():
+    """Slot count and fifo of make's job server, when the environment names one."""
+    count, fifo = None, None
+    for flag in shlex.split(os.environ.get("MAKEFLAGS", "")):
+        if re.fullmatch(r"-j\d+", flag):
+            count = int(flag[2:])
+        elif flag.startswith("--jobserver-auth=fifo:"):
+            fifo = flag.split(":", 1)[1]
+    if fifo and os.path.exists(fifo):
+        return count or os.cpu_count() or 1, fifo
+    return None, None
+
+
+class Slots:
+    """Job slots, shared through make's job server with the other targets.
+
+    Outside make a job server of our own is made, so that sby and the make
+    that eqy runs take their extra slots from the same pool.
+    """
+
+    def __init__(self, jobs=None):
+        self.count, fifo = jobserver()
+        own = fifo is None
+        if own:
+            self.count = jobs or os.cpu_count() or 1
+            fifo = self.serve()
+        self.fd = os.open(fifo, os.O_RDWR | os.O_NONBLOCK)
+        if own:
+            os.write(self.fd, b"+" * (self.count - 1))
+        self.cap = min(jobs, self.count) if jobs else self.count
+        self.spare = True
+        self.used = 0
+        self.lock = threading.Lock()
+        self.freed = threading.Event()
+
+    def serve(self):
+        folder = tempfile.mkdtemp(prefix="tq-jobs-")
+        fifo = os.path.join(folder, "fifo")
+        os.mkfifo(fifo)
+        atexit.register(shutil.rmtree, folder, ignore_errors=True)
+        flags = [flag for flag in shlex.split(os.environ.get("MAKEFLAGS", ""))
+                 if not flag.startswith(("-j", "--jobserver"))]
+        os.environ["MAKEFLAGS"] = " ".join([f"-j{self.count}", f"--jobserver-auth=fifo:{fifo}"]
+                                           + flags)
+        return fifo
+
+    def take(self):
+        """Wait for a free slot and hold it; the slot make gave this process is b''."""
+        while True:
+            with self.lock:
+                if self.used < self.cap:
+                    token = None
+                    if self.spare:
+                        self.spare = False
+                        token = b""
+                    else:
+                        try:
+                            token = os.read(self.fd, 1) or None
+                        except BlockingIOError:
+                            pass
+                    if token is not None:
+                        self.used += 1
+                        return token
+                self.freed.clear()
+            self.freed.wait(0.5)
+
+    def give(self, token):
+        with self.lock:
+            self.used -= 1
+            if token:
+                os.write(self.fd, token)
+            else:
+                self.spare = True
+        self.freed.set()
+
+
+def large_build():
+    """One of the LARGE_BUILDS locks, shared by every target, or None when all are held."""
+    folder = BUILD / "locks"
+    folder.mkdir(parents=True, exist_ok=True)
+    for index in range(LARGE_BUILDS):
+        handle = os.open(folder / f"large{index}", os.O_RDWR | os.O_CREAT)
+        try:
+            fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            return handle
+        except BlockingIOError:
+            os.close(handle)
+    return None
+
+
+def dispatch(jobs, work, slots):
+    """Call work(job) for every (job, large) in order, each once it holds a slot.
+
+    A large job waits for one of the large-build locks as well. While they
+    are all held, the next job that is not large goes ahead of it.
+    """
+    def hold(job, token, handle):
+        try:
+            return work(job)
+        finally:
+            if handle is not None:
+                os.close(handle)
+            slots.give(token)
+
+    pending = list(jobs)
+    futures = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(jobs))) as pool:
+        while pending:
+            token = slots.take()
+            chosen, handle, tried = None, None, False
+            for index, (job, large) in enumerate(pending):
+                if large and not tried:
+                    handle, tried = large_build(), True
+                if not large or handle is not None:
+                    chosen = index
+                    break
+            if chosen is None:
+                slots.give(token)
+                time.sleep(1)
+                continue
+            job, _ = pending.pop(chosen)
+            futures[job] = pool.submit(hold, job, token, handle)
+        return [futures[job].result() for job, _ in jobs]
+
+
+def history(path):
+    """Seconds of each job in the last run, for putting the longest first."""
+    try:
+        return json.loads(path.read_text())
+    except (OSError, ValueError):
+        return {}
+
+
+def longest_first(names, seconds):
+    """Known times longest first, new jobs ahead of them in their given order."""
+    known = [name for name in names if name in seconds]
+    return ([name for name in names if name not in seconds]
+            + sorted(known, key=lambda name: -seconds[name]))
+
+
+def job_count(text):
+    return int(text) if text else None
 
 
 # -----------------------------------------------------------------------------
 # Running
 # -----------------------------------------------------------------------------
 def bench_list():
+    table = {bench: (coverage, large) for bench, coverage, large in BENCHES}
     found = sorted(str(p.relative_to(ROOT)) for p in ROOT.glob("dv/unit/*/tb_*.py"))
-    unit = [b for b in found if b not in REQUIRED]
-    return [b for b in REQUIRED if b.startswith("dv/unit/")] + unit + TOP
+    found += sorted(str(p.relative_to(ROOT)) for p in ROOT.glob("dv/model/test_*.py"))
+    extra = {bench: (not is_model(bench), False) for bench in found if bench not in table}
+    return {**table, **extra}
+
+
+def is_model(bench):
+    return pathlib.Path(bench).name.startswith("test_")
 
 
 def run(command, log, env):
@@ -90,12 +264,11 @@ def report(status, name, log, seconds):
 # -----------------------------------------------------------------------------
 # Coverage
 # -----------------------------------------------------------------------------
-def collect(bench, store):
-    """Move the coverage file a bench left in its run folder into the store."""
-    found = [p for p in (ROOT / "dv").rglob("coverage.dat")]
-    found += [p for p in (BUILD / "cov" / "sim").rglob("coverage.dat")]
+def collect(folder, stem, store):
+    """Move the coverage files a bench left in its own build folder into the store."""
+    found = sorted(folder.rglob("coverage.dat"))
     for index, path in enumerate(found):
-        shutil.move(str(path), store / f"{pathlib.Path(bench).stem}_{index}.dat")
+        shutil.move(str(path), store / f"{stem}_{index}.dat")
     return len(found)
 
 
@@ -213,59 +386,97 @@ def coverage_report(store):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("-j", "--jobs", type=int, default=job_count(os.environ.get("TQ_JOBS")),
+                        help="slots in use at once, the cores or make's -j unless given")
+    parser.add_argument("--only", nargs="+", default=[], metavar="BENCH",
+                        help="run only these benches, by path or file name, for trials")
     options = parser.parse_args()
 
-    env = dict(os.environ)
-    logs = BUILD / ("cov" if options.coverage else "test") / "logs"
+    mode = "coverage" if options.coverage else "test"
+    folder = BUILD / ("cov" if options.coverage else "test")
+    logs = folder / "logs"
     store = BUILD / "cov" / "dat"
+    times = folder / "times.json"
     if logs.exists():
         shutil.rmtree(logs)
     logs.mkdir(parents=True)
     if options.coverage:
-        env["TQ_COVERAGE"] = "1"
-        env["TQ_BUILD_DIR"] = str(BUILD / "cov" / "sim")
         shutil.rmtree(store, ignore_errors=True)
         store.mkdir(parents=True)
-        for stale in (ROOT / "dv").rglob("coverage.dat"):
-            stale.unlink()
+
+    benches = bench_list()
+    stems = [pathlib.Path(bench).stem for bench in benches]
+    if len(set(stems)) != len(stems):
+        sys.exit(f"{mode}: FAIL, two benches share a file name, so their logs would collide")
 
     failed = 0
     passed = 0
-    for path in REQUIRED + [MODEL]:
-        if not (ROOT / path).is_file():
-            print(f"{'MISSING':8} {path}")
-            failed += 1
-
-    if not options.coverage and (ROOT / MODEL).is_file():
-        log = logs / "test_model.log"
-        status, seconds = run([sys.executable, "-m", "pytest", "-q", "dv/model"], log, env)
-        report(status, "dv/model", log, seconds)
-        failed += status != "pass"
-        passed += status == "pass"
-
-    for bench in bench_list():
+    chosen = list(benches)
+    if options.only:
+        names = {bench: {bench, pathlib.Path(bench).name, pathlib.Path(bench).stem}
+                 for bench in benches}
+        chosen = [bench for bench in benches if names[bench] & set(options.only)]
+        unknown = set(options.only) - set().union(*(names[bench] for bench in chosen))
+        if unknown:
+            sys.exit(f"{mode}: no bench {', '.join(sorted(unknown))}")
+        print(f"{mode}: {len(chosen)} benches chosen, the others and the required list "
+              f"are not checked", flush=True)
+    for bench in chosen:
         if not (ROOT / bench).is_file():
-            continue
-        log = logs / (pathlib.Path(bench).stem + ".log")
-        bench_env = env
-        if options.coverage and bench in NO_COVERAGE:
-            bench_env = dict(env)
-            del bench_env["TQ_COVERAGE"]
-            bench_env["TQ_BUILD_DIR"] = str(BUILD / "cov" / pathlib.Path(bench).stem)
-        status, seconds = run([sys.executable, bench], log, bench_env)
-        report(status, bench, log, seconds)
-        failed += status != "pass"
-        passed += status == "pass"
-        if options.coverage and bench in NO_COVERAGE:
-            continue
-        if options.coverage and not collect(bench, store):
-            print(f"coverage: FAIL, {bench} left no coverage data")
+            print(f"{'MISSING':8} {bench}", flush=True)
             failed += 1
+    chosen = [bench for bench in chosen if (ROOT / bench).is_file()]
+    if options.coverage:
+        alone = [bench for bench in chosen if not benches[bench][0] and not is_model(bench)]
+        if alone:
+            print(f"coverage: run by make test alone: {', '.join(alone)}", flush=True)
+        chosen = [bench for bench in chosen if benches[bench][0]]
+
+    seconds = history(times)
+    order = longest_first(chosen, seconds)
+    lock = threading.Lock()
+
+    def work(bench):
+        stem = pathlib.Path(bench).stem
+        log = logs / f"{stem}.log"
+        env = dict(os.environ)
+        command = [sys.executable, bench]
+        if is_model(bench):
+            command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", bench]
+
+        # Each bench builds and runs in a folder of its own, so that the
+        # coverage file it leaves there is never taken by another one.
+        sim = BUILD / "cov" / "sim" / stem
+        if options.coverage:
+            env["TQ_COVERAGE"] = "1"
+            env["TQ_BUILD_DIR"] = str(sim)
+            for stale in sim.rglob("coverage.dat"):
+                stale.unlink()
+        status, elapsed = run(command, log, env)
+        if status == "pass" and not counts(log)[0]:
+            status = "NO TESTS"
+        found = collect(sim, stem, store) if options.coverage else 1
+        with lock:
+            report(status, bench, log, elapsed)
+            if not found:
+                print(f"coverage: FAIL, {bench} left no coverage data", flush=True)
+            if status == "pass":
+                seconds[bench] = round(elapsed, 1)
+        return status == "pass", bool(found)
+
+    start = time.monotonic()
+    slots = Slots(options.jobs)
+    results = dispatch([(bench, benches[bench][1]) for bench in order], work, slots)
+    for ok, found in results:
+        passed += ok
+        failed += (not ok) + (not found)
+    times.write_text(json.dumps(seconds, indent=1, sort_keys=True) + "\n")
 
     if options.coverage:
         print("coverage: model tests are not run, they hold no RTL")
         failed += coverage_report(store)
-    print(f"{'coverage' if options.coverage else 'test'}: {passed} passed, {failed} failed")
+    print(f"{mode}: {passed} passed, {failed} failed, {time.monotonic() - start:.1f} s "
+          f"on {slots.cap} slots")
     return 1 if failed else 0
 
 

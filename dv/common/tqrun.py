@@ -32,7 +32,7 @@ def read_filelist(path):
             files += read_filelist(path.parent / line[3:].strip())
             continue
         files.append(str((path.parent / line).resolve()))
-    return files
+    return list(dict.fromkeys(files))
 
 
 def failures(results_xml):
