@@ -20,7 +20,10 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 BUILD = ROOT / "build"
-TIMEOUT = 1800
+# Wall-clock guard against a hung simulator. The benches share the cores
+# with the other targets, so a long bench can take twice its CPU time, and
+# every bench has its own cycle watchdog for a hung design.
+TIMEOUT = 3600
 TARGET = 90.0
 
 # Large builds at once, across every target. The C++ build of tq_pfc with
