@@ -1,10 +1,10 @@
 # tarqeq-pfc
 
-tarqeq-pfc holds two fixed-latency blocks for one detector sector of a
+tarqeq-pfc holds three fixed-latency blocks for one detector sector of a
 Level-1 trigger, each with its own top level, on one 320 MHz clock. The RTL is
 Verilog-2005, and ASAP7 is the reference flow.
 
-- tq_pfc, release 1.0, is a particle-flow and PUPPI pile-up correlator. It
+- tq_pfc is a particle-flow and PUPPI pile-up correlator. It
   takes up to 108 tracks, 144 calorimeter clusters and 12 muons per event on
   eight AXI4-Stream links, links them in six eta-phi regions, weights the
   neutral candidates with PUPPI and returns up to 108 pT-sorted candidates per
@@ -13,8 +13,13 @@ Verilog-2005, and ASAP7 is the reference flow.
   output streams, or any source that sends the same frame. It returns up to 12
   jets, px, py, the missing-energy magnitude and angle and sumET per event on
   one stream, 150 cycles after the event's input header.
+- tq_pvfind is a primary-vertex finder over tq_pfc's three track links. It
+  fills a pT-weighted z0 histogram of 256 bins per event, finds the window of
+  W bins with the largest sum and sends the pT-weighted mean z0 as one vertex
+  word, 63 cycles after the event's input header, on a stream that can drive
+  tq_pfc's vertex link.
 
-Both take a new event every 48 cycles, never apply backpressure, and keep the
+All three take a new event every 48 cycles, never apply backpressure, and keep the
 same latency to the cycle for every event, whatever the occupancy.
 
 ```
@@ -39,6 +44,16 @@ same latency to the cycle for every event, whatever the occupancy.
          ^                            ^                  ^            ^
          +----------------------------+--- tq_jm_ctrl ---+------------+
                         alignment, counters, schedule, banks, APB, status
+
+ s_trk0..2
+     |
+     v
+ +---------------+  lanes  +------------+  search copy  +------------+
+ | tq_pv_ingress |-------->| tq_pv_hist |-------------->| tq_pv_peak |--> m_vtx
+ +---------------+         +------------+               +------------+
+         ^                       ^                            ^
+         +-----------------------+------- tq_pv_ctrl ---------+
+                      alignment, counters, schedule, banks, APB, status
 ```
 
 ## Features
@@ -80,6 +95,25 @@ tq_jetmet:
   tq_pfc, ID, LATENCY and VERSION registers. The C header is
   `sw/tq_jetmet_regs.h`.
 
+tq_pvfind:
+
+- tq_pfc's framing checks on the three track links, alignment on the first
+  orbit-start header of the link REF_PORT selects, and free-running event,
+  BX and orbit counters. Each event's BX is latched on its header cycle and
+  carried to its word.
+- Track selection by pT and eta, weights capped at PT_MAX, and a same-bin
+  merge so that each bin takes at most one increment per cycle.
+- A fill histogram and a search copy of 256 bins of 22 bits in flip-flops,
+  the copy taken on a fixed cycle while the fill restarts from that cycle's
+  increment.
+- Window sums over 1 to 4 bins from shared pair sums, a maximum tree at two
+  levels per cycle with the lower bin winning a tie, and z0 from four
+  restoring compare-and-subtract steps, equal to the double-precision value.
+- APB4 register file with tq_pfc's staging, commit, snapshot and status
+  rules, built on tq_pfc's status counter, configuration banks and strobe
+  modules, which tq_jetmet now uses too. The C header is
+  `sw/tq_pvfind_regs.h`.
+
 ## Documents
 
 | Document | Content |
@@ -90,15 +124,18 @@ tq_jetmet:
 | `doc/jetmet_interface.rst` | tq_jetmet ports, frames, words, resets, registers |
 | `doc/jetmet_spec.rst` | tq_jetmet design specification: arithmetic, schedule, tie-breaks |
 | `doc/jetmet_test_plan.rst` | tq_jetmet features and corner cases, their tests and cover points |
-| `doc/design_review.rst` | Review findings of both blocks and the tests that cover them |
+| `doc/pvfind_interface.rst` | tq_pvfind ports, link framing, vertex word, resets, registers |
+| `doc/pvfind_spec.rst` | tq_pvfind design specification: arithmetic, schedule, tie-breaks |
+| `doc/pvfind_test_plan.rst` | tq_pvfind features and corner cases, their tests and the chained test |
+| `doc/design_review.rst` | Review findings of the three blocks and the tests that cover them |
 
 ## Layout
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL, shared headers `tq_defs.vh` and `tq_jm_defs.vh`, file lists `*.f`, lint waivers |
-| `dv/model/` | Python reference models `tqmodel` and `jmmodel` (bit-accurate and double precision) and generators |
-| `dv/unit/`, `dv/top/`, `dv/top_jm/` | cocotb unit benches, tq_pfc and tq_jetmet top-level benches, the chain |
+| `rtl/` | RTL, shared headers `tq_defs.vh`, `tq_jm_defs.vh` and `tq_pv_defs.vh`, file lists `*.f`, lint waivers |
+| `dv/model/` | Python reference models `tqmodel`, `jmmodel` and `pvmodel` (bit-accurate and double precision) and generators |
+| `dv/unit/`, `dv/top/`, `dv/top_jm/`, `dv/top_pv/` | cocotb unit benches, the top-level benches of each block, the two-block and three-block chains |
 | `dv/sva/` | Bound SystemVerilog checkers and cover points |
 | `dv/formal/` | SymbiYosys proofs |
 | `dv/mutants/` | Deliberate test bugs, the tests that catch them and equivalence proofs |
@@ -117,22 +154,31 @@ make lint elab test formal mutants coverage
 
 It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and
 Python 3.11 with cocotb 2.1, cocotbext-apb, NumPy and pytest. `.ci/run`
-installs the Python packages and runs it. `make synth`, `make pnr` and
-`make gates` run the ASAP7 flow and are not part of it.
+installs the Python packages and runs it with one make job server of as
+many slots as the machine has cores (`TQ_JOBS` sets another number), shared
+by the targets and by the benches, proofs and mutants inside them, and prints
+each target's wall time at the end. `make synth`, `make pnr` and `make gates`
+run the ASAP7 flow and are not part of it.
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator -Wall and slang on `rtl/tq_pfc.f` and `rtl/tq_jetmet.f`, waivers in `rtl/*.vlt` |
+| `make lint` | Verilator -Wall and slang on `rtl/tq_pfc.f`, `rtl/tq_jetmet.f` and `rtl/tq_pvfind.f`, waivers in `rtl/*.vlt` |
 | `make elab` | Yosys reads each block and fails on a latch, loop, driver conflict or memory |
-| `make test` | Model self-checks, unit benches, top-level benches of both blocks at full and layout sizes, the chain |
+| `make test` | Model self-checks, unit benches, top-level benches of the three blocks at full and layout sizes, both chains |
 | `make formal` | SymbiYosys proofs in `dv/formal/` and the equivalence proofs in `dv/mutants/equivalence/` |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` on a copy of the RTL |
-| `make coverage` | Every full-size bench again with coverage, line and branch figures per block |
+| `make coverage` | Every full-size bench again with coverage, line and branch figures per block (the layout-size benches and the chains run in `make test` only) |
 | `make synth BLOCK=...` | Full-size synthesis and slow-corner timing on ASAP7 |
 | `make pnr BLOCK=... UNIT=... SIZE=...` | Layout at a set of layout sizes (`SIZE`, `reduced` unless given), one unit's module when `UNIT` is given |
 | `make gates BLOCK=...` | Synthesis at the layout sizes, reset from X and one top-level test on the netlist in Icarus |
 
 ## Measured results
+
+`.ci/run` from a fresh clone with an empty HOME took 40.3 minutes on an
+8-core machine, with the layout runs of that machine suspended: lint 28 s,
+elab 23 s, test 34.2 min, formal 17.8 min, mutants 28.9 min and coverage
+39.7 min, all running together after lint and elab. The requirements aim
+at half an hour.
 
 The figures below were measured on the current RTL by the make target named
 in each row, unless a row says otherwise.
@@ -148,8 +194,8 @@ in each row, unless a row says otherwise.
 | PUPPI weight error, mean | At most 1/64 | 0.077/64 over 4871 neutrals, 0.311/64 over the 602 emitted | `make test` |
 | PUPPI weight error, 99% | Within 2/64 | 100% within 2/64, largest 1.149/64 | `make test` |
 | tq_outsort no loss, no duplication | Proved at small sizes | 5 candidates, 3 slots, unbounded (k-induction) | `make formal` |
-| Line coverage | 90% | 100.0% (1288 of 1288), and all 26 cover points of tq_pfc_cover hit | `make coverage` |
-| Branch coverage | 90% | 99.4% (4088 of 4114) | `make coverage` |
+| Line coverage | 90% | 100.0% (1288 of 1288, the shared control modules included), and all 26 cover points of tq_pfc_cover hit | `make coverage` |
+| Branch coverage | 90% | 99.2% (4436 of 4474) | `make coverage` |
 | Mutants | Caught, at most two waived | 34 rows: 28 caught, 3 proved equivalent (m12 and m23 by SymbiYosys, m34 by eqy), 3 retired with their lines gone, none waived | `make mutants`, `make formal` |
 | Gate level, layout capacities | One top-level test, reset from X | 148,362-cell netlist in Icarus: control outputs known on all 239 cycles after reset, 4 events with 1005 beats equal to the model, latency 133 | `make gates` |
 
@@ -177,19 +223,42 @@ block at reduced capacities synthesizes to about 148,000 cells.
 neutral slots per region, and `small`, with 2, 2, 1, 1, 1 and 2, for
 tq_puppi, which is 52,720 cells before placement at the reduced set and
 25,206 at the small one. The layout-capacity top-level test (`tb_reduced`)
-runs at both sets, and `make gates` at the reduced set. Sign-off is every net routed, no router DRC violation, and no
-negative setup or hold slack at the WC and BC corners, with minimum and
-maximum delays on every port.
+runs at both sets, and `make gates` at the reduced set. Sign-off is every
+net routed, no router DRC violation, and no negative setup or hold slack at
+the WC and BC corners, with minimum and maximum delays on every port.
+
+The port delays of every layout now follow one rule for all units of the
+three blocks (`syn/constraint.sdc` and `syn/port_delays.tcl`). A port faces
+a flip-flop of a neighbour on the same clock tree, so after the tree is
+built each timing repair refers the ports' launch and capture edges to the
+mean insertion delay of the design's own registers, measured on its tree,
+and keeps the 625 ps maximum and 50 ps minimum budgets beyond that edge.
+The clock, its uncertainty and the budgets are unchanged, and no path has an
+exception. The table below was measured under the earlier rule, which took
+the port edges from the ideal clock, and has not yet been rerun under the
+current one, except for the tq_regbuf row.
 
 | Unit | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|
-| tq_ctrl | 22,972 | 2,865.4 | +969.8 / +1429.3 | +87.5 / +16.4 | 0 | 0 of 22,076 | Met |
-| tq_ingress | 22,194 | 2,856.1 | +1104.4 / +1852.0 | +73.8 / +15.1 | 0 | 0 of 21,266 | Met |
-| tq_vtxassoc | 8,687 | 849.9 | +1270.9 / +1930.4 | +94.9 / +20.4 | 0 | 0 of 8,544 | Met |
-| tq_outsort | 19,788 | 2,391.5 | +1310.6 / +1932.6 | +87.3 / +14.5 | 0 | 0 of 19,423 | Met |
-| tq_link | 39,777 | 4,592.1 | +1300.0 / +1956.9 | +82.6 / +13.1 | 0 | 0 of 39,178 | Met |
-| tq_regbuf | 25,362 before placement (reduced set), 12,303 (small set) | | | -226 (reduced) and -45.3 (small) at the clock tree, not converged | | | Missed in three runs |
-| tq_puppi, small set | 39,596 | 4,706.0 | +1429.2 / +1960.6 | +81.0 / +14.6 | 0 | 0 of 38,831 | Met |
+| tq_ctrl, earlier rule | 22,972 | 2,865.4 | +969.8 / +1429.3 | +87.5 / +16.4 | 0 | 0 of 22,076 | Met |
+| tq_ingress, earlier rule | 22,194 | 2,856.1 | +1104.4 / +1852.0 | +73.8 / +15.1 | 0 | 0 of 21,266 | Met |
+| tq_vtxassoc, earlier rule | 8,687 | 849.9 | +1270.9 / +1930.4 | +94.9 / +20.4 | 0 | 0 of 8,544 | Met |
+| tq_outsort, earlier rule | 19,788 | 2,391.5 | +1310.6 / +1932.6 | +87.3 / +14.5 | 0 | 0 of 19,423 | Met |
+| tq_link, earlier rule | 39,777 | 4,592.1 | +1300.0 / +1956.9 | +82.6 / +13.1 | 0 | 0 of 39,178 | Met |
+| tq_regbuf, current rule | 25,362 before placement (reduced set) | | | Repaired to +20.0 at the clock tree and after global routing, not yet signed off | | | Detailed routing not finished |
+| tq_puppi, small set, earlier rule | 39,596 | 4,706.0 | +1429.2 / +1960.6 | +81.0 / +14.6 | 0 | 0 of 38,831 | Met |
+
+Under the current rule the tq_regbuf run at the reduced set measured an
+insertion delay of 245.1 ps (registers from 180.6 to 324.0 ps) after the
+clock tree. Hold repair there started from -33.2 ps on 4,724 endpoints,
+against -278 ps under the earlier rule, and converged to the 20 ps repair
+margin with 8,186 buffers (14.7 % of the area). After global routing 62
+endpoints were repaired with 61 buffers. Detailed routing had brought the
+router's violations down to 240 in its third pass when the run was stopped,
+so the unit has no sign-off figures yet.
+
+| Unit | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|
 
 ### tq_jetmet
 
@@ -202,13 +271,15 @@ maximum delays on every port.
 | Throughput | One event every 48 cycles with all 108 candidates, none dropped | 20 back-to-back full events, 20 frames | `make test` |
 | Output bit-match | Equal to the bit-accurate model | Every output beat of the 41 full-size and 4 layout-size top-level tests equal | `make test` |
 | Missing energy against double precision | Magnitude within 1% + 1 LSB, angle within 2 LSB, when at least 10 GeV | 44 pile-up-like events of at least 10 GeV: 100% within, worst magnitude error 0.711 LSB, worst angle error 0.591 LSB | `make test` |
-| Line coverage | 90% | 99.0% (1009 of 1019), and all 44 cover points of tq_jetmet_cover hit | `make coverage` |
-| Branch coverage | 90% | 98.6% (2522 of 2559) | `make coverage` |
-| Mutants | Caught, at most two waived | 14 rows: 12 caught, 2 proved equivalent by SymbiYosys | `make mutants`, `make formal` |
-| Gate level, layout sizes | One top-level test, reset from X | 79,320-cell netlist in Icarus: every output known on all 346 cycles after reset, 6 events with 538 beats equal to the model, latency 150 | `make gates BLOCK=tq_jetmet` |
+| Line coverage | 90% | 99.0% (978 of 988), and all 44 cover points of tq_jetmet_cover hit | `make coverage` |
+| Branch coverage | 90% | 98.5% (2374 of 2411) | `make coverage` |
+| Mutants | Caught, at most two waived | 14 rows: 11 caught, 1 proved equivalent by SymbiYosys (m45), 2 retired with their lines gone when the control modules were shared (m35, m36), none waived | `make mutants`, `make formal` |
+| Gate level, layout sizes | One top-level test, reset from X | On the RTL before tq_jm_ctrl took the shared control modules, not rerun since: 79,320-cell netlist in Icarus, every output known on all 346 cycles after reset, 6 events with 538 beats equal to the model, latency 150 | `make gates BLOCK=tq_jetmet` |
 
 Synthesis at full size (`make synth BLOCK=tq_jetmet`), ASAP7 slow corner at
-320 MHz, before placement with the resets left untimed.
+320 MHz, before placement with the resets left untimed. These figures are
+from the RTL before tq_jm_ctrl took the shared control modules and were not
+rerun.
 
 | Unit | Cells | Flip-flops | Area, um2 | Worst slack, ps |
 |---|---|---|---|---|
@@ -224,7 +295,9 @@ layout sizes, 2 ranks per region and 4 jets per event (`TQ_SIZE=reduced` in
 `syn/tq_jetmet/config.mk`), the sizes of the layout-size top-level test
 (`tb_jm_reduced`) and of `make gates BLOCK=tq_jetmet`. The whole block is
 79,320 cells there, and tq_jm_cone 34,530 before placement. Sign-off is
-that of tq_pfc.
+that of tq_pfc. The figures below were measured under the earlier port rule
+and have not been rerun under the current one. tq_jm_ctrl was laid out
+before tq_jetmet's control took tq_pfc's shared modules.
 
 | Unit | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|
@@ -234,25 +307,65 @@ that of tq_pfc.
 | tq_jm_met | 38,606 | 4,789.3 | +1472.6 / +2135.3 | +84.7 / +15.6 | 0 | 0 of 36,977 | Met |
 | tq_jm_outsort | 6,899 | 761.3 | +1875.8 / +2195.7 | +71.1 / +18.7 | 0 | 0 of 6,901 | Met |
 
+### tq_pvfind
+
+| Target | Requirement | Measured | Make target |
+|---|---|---|---|
+| Latency L_V, input header to vertex word | Constant, at most 68 cycles | 63 cycles for every event of every full-size top-level test, 64 at the layout size (32 bins), each equal to the LATENCY register of its build | `make test` |
+| Chain latency | Word on tq_pfc's vertex link by cycle 72 | 67 cycles through four register stages, tq_pfc 133 and tq_jetmet 150 behind it, every output of the three blocks equal to the three models in series | `make test` (`tb_chain3`) |
+| Fixed latency, formal | Proved | Scheduler: every aligned header followed by the copy and peak strobes at their offsets with the event's tag, none otherwise, unbounded (k-induction) | `make formal` |
+| Histogram total at the copy | Proved at a small bin count | 4 bins, unbounded (k-induction): each cycle's lane weights spread over the bins without loss, every fill and search bin equal to a reference that adds every matching lane across the copy and restart, and the search total equal to the reference total. The running-total form is a bound assertion in simulation | `make formal`, `make test` |
+| Throughput | One event every 48 cycles with all three links at 47 beats, none dropped | 20 back-to-back full events, 20 words | `make test` |
+| Vertex word bit-match | Equal to the bit-accurate model, z0 equal to the double-precision value | Every m_vtx cycle of the 26 full-size, 6 layout-size and 3 chained top-level tests equal; z0 equal to the rounded double-precision mean on 3,200 random windows of the model test and on every word of the peak bench | `make test` |
+| Vertex found within 20 LSB of the true primary vertex | Reported, no target | Full size: 40 of 40 pile-up events and 20 of 20 full events, none without a word; chain: 30 of 30. Layout size (32 bins of 32 LSB): 31 of 40 and 11 of 20 | `make test` |
+| Line coverage | 90% | 100.0% (341 of 341), and all 41 cover points of tq_pvfind_cover hit | `make coverage` |
+| Branch coverage | 90% | 100.0% (834 of 834) | `make coverage` |
+| Mutants | Caught, at most two waived | 12 rows drawn before any run, 6 in control logic: 11 caught, 1 waived (m54, an out-of-range select that reads as zero in two-state simulation and that lint refuses) | `make mutants` |
+| Gate level, layout size | One top-level test, reset from X | 39,312-cell netlist in Icarus: m_vtx, pready and pslverr known on all 164 cycles after reset, an aligning header and an ID read on the first cycle after it, 7 events with 414 m_vtx cycles equal to the model, latency 64 | `make gates BLOCK=tq_pvfind` |
+
+Synthesis at full size (`make synth BLOCK=tq_pvfind`), ASAP7 slow corner at
+320 MHz, before placement with the resets left untimed. The worst path is
+the epoch select of tq_pv_peak fanned out to the 256 window sums.
+
+| Unit | Cells | Flip-flops | Area, um2 | Worst slack, ps |
+|---|---|---|---|---|
+| tq_pv_ctrl | 4,345 | 737 | 615.1 | 1900.3 |
+| tq_pv_ingress | 1,584 | 266 | 233.9 | 1967.3 |
+| tq_pv_hist | 77,546 | 11,264 | 10,927.6 | 2044.0 |
+| tq_pv_peak | 172,619 | 14,747 | 21,604.4 | 1770.8 |
+| Total | 256,094 | 27,014 | 33,381.0 | 1770.8 |
+
+Layout (`make pnr BLOCK=tq_pvfind`) is of the whole block at 32 bins of 32
+z0 LSB (`TQ_SIZE=reduced` in `syn/tq_pvfind/config.mk`), the size of the
+layout-size top-level test (`tb_pv_reduced`) and of `make gates
+BLOCK=tq_pvfind`, 39,312 cells before placement, under the current port
+rule. One run was made and did not finish in the time available. After the
+clock tree it measured an insertion delay of 262.7 ps (registers from 196.6
+to 334.6 ps) and repaired 2,307 hold endpoints with 4,221 buffers, and after
+global routing 35 endpoints with 35 buffers. It was in detailed routing when
+it was stopped, so the block has no sign-off figures yet.
+
 ## Known issues
+
+All blocks:
+
+- CI takes about 40 minutes on 8 cores against the half hour the
+  requirements aim at. Coverage (39.7 min) and test (34.2 min) run side by
+  side and each builds every full-size bench, so the full-size benches are
+  built and run twice.
 
 tq_pfc:
 
-- The layout (`make pnr`) meets sign-off for every unit in the layout table
-  but tq_regbuf, which missed hold in three runs, so the block has no
-  complete layout. At the reduced set (25,362 cells) the first run stopped
-  in the clock-tree step on the flow's cap of hold buffers. The second, with
-  the cap lifted, had found 4,763 hold endpoints and after 2,010 repair
-  iterations and 8,464 buffers still had a worst hold slack of -226 ps
-  (from -278 ps) on the region list registers, and was stopped. A third run
-  at the small set (12,303 cells) found 2,631 hold endpoints and stopped in
-  the clock-tree step at the buffer cap after 13,987 buffers, with -45.3 ps
-  left (from -174.6 ps). The port delays were not changed. Every unit run
-  needs hold buffers on most inputs, because the 50 ps minimum input delay
-  is taken from the ideal clock edge while the unit's flip-flops are clocked
-  after the tree's insertion delay; tq_regbuf loads nearly every list
-  register from its input lanes. tq_puppi is laid out at the small set
-  only.
+- `make pnr` has not passed for every unit, so the block has no complete
+  layout. Under the earlier port rule every unit but tq_regbuf met sign-off,
+  and tq_regbuf missed hold in three runs (-226 ps at the reduced set after
+  8,464 buffers, -45.3 ps at the small set at the flow's buffer cap),
+  because the 50 ps minimum input delay was taken from the ideal clock edge
+  while the unit's flip-flops are clocked after the tree's insertion delay.
+  Under the current rule, which refers the port delays to the tree, the
+  tq_regbuf run repaired hold to its margin before routing but did not
+  finish detailed routing, and the other units of the three blocks have not
+  been rerun. tq_puppi is laid out at the small set only.
 - Timing of the full-size block is from synthesis only, before placement,
   with the resets untimed. The units laid out at the layout capacities time
   the resets after buffering.
@@ -286,15 +399,47 @@ tq_jetmet:
   filled in their tests and statuses. The drawn lines and faults were not
   changed by those runs.
 
-## Release 1.0 of tq_pfc
+tq_pvfind:
 
-Run for this release: `make lint elab test formal mutants coverage` (all of
-CI), `make synth` at full size, `make gates` at the reduced layout
-capacities, and `make pnr` for the units listed in the layout table above.
+- The block is 256,094 cells at full size against the plan's 140,000 to
+  180,000, most of it in tq_pv_peak (172,619), whose window sums, maximum
+  tree and the three 256-way bin fetches are all flip-flop and mux logic. At
+  the layout size it is 39,312 cells before placement against 25,000 to
+  31,000.
+- L_V is 63 at full size and 64 at the layout size, because the maximum
+  tree there is one cycle shorter and the quotient of 32-LSB bins takes two
+  more steps. The LATENCY register gives the value of each build.
+- The histogram proof is split into three lemmas, each proved by
+  k-induction at 4 bins, because a running total of the lane weights checked
+  against the sum of the bins did not finish in any of the solvers tried.
+  That running-total form is checked as a bound assertion in simulation.
+- Mutant m54 is waived: it reads one bin past the search copy, which
+  Verilator returns as zero, the value of the product's edge branch, so no
+  simulation can tell the two apart. Verilator -Wall refuses the mutant
+  source (SELRANGE).
+- The chained test puts four register stages between m_vtx and tq_pfc's
+  vertex link. Nine stages, which would put the word on tq_pfc's cycle 72,
+  were not run.
+- Counter saturation at 2^32 - 1 is tested on the shared status counter
+  alone, not at the top level.
+- The three register files (tq_ctrl_regs, tq_jm_ctrl_regs and
+  tq_pv_ctrl_regs) each keep their own APB access phase, and the status and
+  frame modules stay per block, because their counter lists, register maps
+  and alignment rules differ. The status counter, configuration banks and
+  strobe are shared. The line of the shared configuration bank that mutant
+  m35 covered in tq_jetmet's copy is covered by no row now.
 
-Not run, or not met, for this release: the layout of tq_regbuf (hold not met
-in three runs), so `make pnr` has not passed for the whole of tq_pfc, and
-gate-level simulation with delays. The laid-out units of both blocks were
-built from the RTL as it stands. The tq_regbuf runs at the reduced set were
-built before its merge temporaries were given a value on every path, a
-change that leaves its netlist at the same size and `make gates` passing.
+## Release status of tq_pfc
+
+tq_pfc's VERSION register reads 1.0, but release 1.0 is not claimed,
+because `make pnr` has not passed for every unit: tq_regbuf has no
+signed-off layout, and the units laid out under the earlier port rule have
+not been rerun under the current one.
+
+Run on the current RTL: `make lint elab test formal mutants coverage` (all
+of CI, on the three blocks), and `make synth` and `make gates` of tq_pvfind.
+The synthesis, gate-level and layout figures of tq_pfc and tq_jetmet are
+from earlier RTL. tq_pfc's logic is unchanged since (its control modules
+took parameters whose defaults keep the same logic). tq_jetmet's control
+now uses the shared modules, and `make synth` and `make gates` were not
+rerun for it. Gate-level simulation with delays was not run.
