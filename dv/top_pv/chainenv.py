@@ -1,5 +1,5 @@
 # =============================================================================
-# chain3env.py : tq_pvfind, tq_pfc and tq_jetmet chain environment
+# chainenv.py : tq_pvfind, tq_pfc and tq_jetmet chain environment
 # =============================================================================
 import dataclasses
 import os
@@ -32,11 +32,14 @@ from tqmodel.gen import EventGen  # noqa: E402
 FRAME = 48
 LINKS = ("s_trk0", "s_trk1", "s_trk2", "s_had0", "s_had1", "s_em0", "s_em1", "s_mu")
 BLOCKS = ("pv", "pf", "jm")
+PREFIX = {"pv": "pv_", "pf": "", "jm": "jm_"}
+VTX_FROM_PVFIND = 0
+VTX_FROM_PORT = 1
 PV_LATENCY = 63
 PF_LATENCY = topenv.LATENCY
 JM_LATENCY = jmenv.LATENCY
 VTX_LAST = 72
-STAGES = int(os.environ.get("TQ_CHAIN3_STAGES", "4"))
+STAGES = int(os.environ.get("TQ_CHAIN_STAGES", "4"))
 CLOCK_PS = jmenv.CLOCK_PS
 RESET_CYCLES = jmenv.RESET_CYCLES
 APB_CYCLES = 3
@@ -264,8 +267,8 @@ class ChainEnv:
                          0 if cycle in self.pf_preset else 1)}
         for block, (aresetn, presetn) in wanted.items():
             if self.reset_state.get(block) != (aresetn, presetn):
-                getattr(self.dut, f"{block}_aresetn").value = aresetn
-                getattr(self.dut, f"{block}_presetn").value = presetn
+                getattr(self.dut, f"{PREFIX[block]}aresetn").value = aresetn
+                getattr(self.dut, f"{PREFIX[block]}presetn").value = presetn
                 self.reset_state[block] = (aresetn, presetn)
 
     def _sample_vertex(self, cycle):
@@ -289,8 +292,8 @@ class ChainEnv:
                       for prefix in LINKS]
         self.pf_areset = windows(self.trace.resets)
         self.pf_preset = windows(getattr(self.trace, "presets", []))
-        masters = {block: jmenv.apb_master(dut, f"{block}_") for block in BLOCKS}
-        pins = {block: jmenv.ApbPins(dut, f"{block}_", getattr(dut, f"{block}_presetn"))
+        masters = {block: jmenv.apb_master(dut, PREFIX[block]) for block in BLOCKS}
+        pins = {block: jmenv.ApbPins(dut, PREFIX[block], getattr(dut, f"{PREFIX[block]}presetn"))
                 for block in BLOCKS}
         pf = self.pf
         pf.apb = masters["pf"]
@@ -301,15 +304,16 @@ class ChainEnv:
         self.jm.bus = pins["jm"]
         self.pv_pins = pins["pv"]
 
-        # initial reset of all three blocks
-        for signals in self.links:
+        # initial reset of all three blocks, tq_pvfind on tq_pfc's vertex link
+        dut.vtx_sel.value = VTX_FROM_PVFIND
+        for signals in self.links + [(dut.s_vtx_tvalid, dut.s_vtx_tdata, dut.s_vtx_tlast)]:
             for signal in signals:
                 signal.value = 0
         self.link_state = [(0, 0, 0, 0)] * len(LINKS)
         self.reset_state = {}
         for block in BLOCKS:
-            getattr(dut, f"{block}_aresetn").value = 0
-            getattr(dut, f"{block}_presetn").value = 0
+            getattr(dut, f"{PREFIX[block]}aresetn").value = 0
+            getattr(dut, f"{PREFIX[block]}presetn").value = 0
         for _ in range(RESET_CYCLES):
             await RisingEdge(dut.clk)
 

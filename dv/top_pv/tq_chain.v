@@ -1,18 +1,18 @@
 // =============================================================================
-// tq_chain3.v : tq_pvfind, tq_pfc and tq_jetmet in series
+// tq_chain.v : tq_pvfind, tq_pfc and tq_jetmet in series
 // =============================================================================
 `include "tq_defs.vh"
 `include "tq_jm_defs.vh"
 `include "tq_pv_defs.vh"
 
-module tq_chain3 #(
+module tq_chain #(
     parameter VTX_STAGES = 4
 ) (
     input wire clk,
     input wire pv_aresetn,
     input wire pv_presetn,
-    input wire pf_aresetn,
-    input wire pf_presetn,
+    input wire aresetn,
+    input wire presetn,
     input wire jm_aresetn,
     input wire jm_presetn,
 
@@ -49,6 +49,12 @@ module tq_chain3 #(
     input wire [63:0] s_mu_tdata,
     input wire        s_mu_tlast,
     input wire        s_mu_tuser,
+
+    // vertex link source, 0 for tq_pvfind through the stages, 1 for s_vtx
+    input wire        vtx_sel,
+    input wire        s_vtx_tvalid,
+    input wire [63:0] s_vtx_tdata,
+    input wire        s_vtx_tlast,
 
     // vertex stream of tq_pvfind
     output wire        m_vtx_tvalid,
@@ -88,16 +94,16 @@ module tq_chain3 #(
     output wire                    pv_pslverr,
 
     // tq_pfc APB
-    input  wire                   pf_psel,
-    input  wire                   pf_penable,
-    input  wire                   pf_pwrite,
-    input  wire [           11:0] pf_paddr,
-    input  wire [           31:0] pf_pwdata,
-    input  wire [            3:0] pf_pstrb,
-    input  wire [`TQ_PPROT_W-1:0] pf_pprot,
-    output wire [           31:0] pf_prdata,
-    output wire                   pf_pready,
-    output wire                   pf_pslverr,
+    input  wire                   psel,
+    input  wire                   penable,
+    input  wire                   pwrite,
+    input  wire [           11:0] paddr,
+    input  wire [           31:0] pwdata,
+    input  wire [            3:0] pstrb,
+    input  wire [`TQ_PPROT_W-1:0] pprot,
+    output wire [           31:0] prdata,
+    output wire                   pready,
+    output wire                   pslverr,
 
     // tq_jetmet APB
     input  wire                    jm_psel,
@@ -116,9 +122,9 @@ module tq_chain3 #(
   reg     [VTX_STAGES-1:0] vtx_valid_reg;
   reg     [VTX_STAGES-1:0] vtx_last_reg;
   reg     [          63:0] vtx_data_reg  [0:VTX_STAGES-1];
-  wire                     s_vtx_tvalid;
-  wire    [          63:0] s_vtx_tdata;
-  wire                     s_vtx_tlast;
+  wire                     pf_vtx_tvalid;
+  wire    [          63:0] pf_vtx_tdata;
+  wire                     pf_vtx_tlast;
   integer                  stage;
 
   always @(posedge clk) begin
@@ -140,9 +146,10 @@ module tq_chain3 #(
     end
   end
 
-  assign s_vtx_tvalid = vtx_valid_reg[VTX_STAGES-1];
-  assign s_vtx_tdata  = vtx_data_reg[VTX_STAGES-1];
-  assign s_vtx_tlast  = vtx_last_reg[VTX_STAGES-1];
+  // vertex link of tq_pfc
+  assign pf_vtx_tvalid = vtx_sel ? s_vtx_tvalid : vtx_valid_reg[VTX_STAGES-1];
+  assign pf_vtx_tdata  = vtx_sel ? s_vtx_tdata  : vtx_data_reg[VTX_STAGES-1];
+  assign pf_vtx_tlast  = vtx_sel ? s_vtx_tlast  : vtx_last_reg[VTX_STAGES-1];
 
   tq_pvfind u_pvfind (
       .clk          (clk),
@@ -177,8 +184,8 @@ module tq_chain3 #(
 
   tq_pfc u_pfc (
       .clk          (clk),
-      .aresetn      (pf_aresetn),
-      .presetn      (pf_presetn),
+      .aresetn      (aresetn),
+      .presetn      (presetn),
       .s_trk0_tvalid(s_trk0_tvalid),
       .s_trk0_tdata (s_trk0_tdata),
       .s_trk0_tlast (s_trk0_tlast),
@@ -211,9 +218,9 @@ module tq_chain3 #(
       .s_mu_tdata   (s_mu_tdata),
       .s_mu_tlast   (s_mu_tlast),
       .s_mu_tuser   (s_mu_tuser),
-      .s_vtx_tvalid (s_vtx_tvalid),
-      .s_vtx_tdata  (s_vtx_tdata),
-      .s_vtx_tlast  (s_vtx_tlast),
+      .s_vtx_tvalid (pf_vtx_tvalid),
+      .s_vtx_tdata  (pf_vtx_tdata),
+      .s_vtx_tlast  (pf_vtx_tlast),
       .m_pf0_tvalid (m_pf0_tvalid),
       .m_pf0_tdata  (m_pf0_tdata),
       .m_pf0_tlast  (m_pf0_tlast),
@@ -226,16 +233,16 @@ module tq_chain3 #(
       .m_pf2_tdata  (m_pf2_tdata),
       .m_pf2_tlast  (m_pf2_tlast),
       .m_pf2_tuser  (m_pf2_tuser),
-      .psel         (pf_psel),
-      .penable      (pf_penable),
-      .pwrite       (pf_pwrite),
-      .paddr        (pf_paddr),
-      .pwdata       (pf_pwdata),
-      .pstrb        (pf_pstrb),
-      .pprot        (pf_pprot),
-      .prdata       (pf_prdata),
-      .pready       (pf_pready),
-      .pslverr      (pf_pslverr)
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr)
   );
 
   tq_jetmet u_jetmet (

@@ -1,19 +1,24 @@
 # =============================================================================
-# tb_chain3.py : tq_pvfind, tq_pfc and tq_jetmet chained testbench
+# tb_chain.py : tq_pvfind, tq_pfc and tq_jetmet chained testbench
 # =============================================================================
 import os
 import pathlib
 import sys
 
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 sys.path.insert(0, str(HERE))
 
-import chain3env  # noqa: E402
-from chain3env import (FRAME, JM_LATENCY, PF_LATENCY, PV_LATENCY, STAGES,  # noqa: E402
-                       ChainEnv, chain_events, unchanged_events)
+import chainenv  # noqa: E402
+from chainenv import (FRAME, JM_LATENCY, PF_LATENCY, PV_LATENCY, STAGES,  # noqa: E402
+                      VTX_FROM_PORT, ChainEnv, chain_events, jetmet_slots, unchanged_events)
+
+import drivers  # noqa: E402
+import topenv  # noqa: E402
+from jmenv import JetMetEnv, Stimulus, words  # noqa: E402
 
 Z0_WIN = 20
 COUNT_VTX_UNMATCHED = "COUNT7"
@@ -34,7 +39,7 @@ def vertex_headers(env):
             env.expect(frame.header["vtx_miss"] == 1,
                        f"{where}: no vertex word sent, tq_pfc header has VTX_MISS clear")
         else:
-            z0 = chain3env.pv_words.decode_vertex(word)["z0"]
+            z0 = chainenv.pv_words.decode_vertex(word)["z0"]
             env.expect(frame.header["vtx_miss"] == 0 and frame.header["z0"] == z0,
                        f"{where}: vertex word z0 {z0}, tq_pfc header VTX_MISS "
                        f"{frame.header['vtx_miss']} z0 {frame.header['z0']}")
@@ -52,6 +57,39 @@ def check_latencies(env):
                  "tq_jetmet %s", figures["tq_pvfind"],
                  [v + STAGES for v in figures["tq_pvfind"]], figures["tq_pfc"],
                  figures["tq_jetmet"])
+
+
+# -----------------------------------------------------------------------------
+# Vertex link driven by the testbench
+# -----------------------------------------------------------------------------
+async def beside_pfc(dut, trace, failures):
+    """tq_jetmet's resets on tq_pfc's trace windows, tq_pvfind held in reset.
+
+    The resets of tq_jetmet are written after the same clock edges as
+    tq_pfc's, so the two blocks see one reset net.
+    """
+    areset = chainenv.windows(trace.resets)
+    preset = chainenv.windows(getattr(trace, "presets", []))
+    for _ in range(drivers.RESET_CYCLES):
+        await RisingEdge(dut.clk)
+    resets = (0, 0)
+    for cycle in range(trace.n_cycles):
+        await RisingEdge(dut.clk)
+        wanted = (0 if cycle in areset else 1, 0 if cycle in preset else 1)
+        if wanted != resets:
+            dut.jm_aresetn.value, dut.jm_presetn.value = wanted
+            resets = wanted
+        await ReadOnly()
+        if int(dut.m_vtx_tvalid.value) or int(dut.pv_pready.value):
+            failures.append(f"cycle {cycle}: tq_pvfind in reset shows m_vtx_tvalid "
+                            f"{dut.m_vtx_tvalid.value} pready {dut.pv_pready.value}")
+
+
+def hold_pvfind(dut):
+    dut.pv_aresetn.value = 0
+    dut.pv_presetn.value = 0
+    for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot"):
+        getattr(dut, f"pv_{name}").value = 0
 
 
 # =============================================================================
@@ -84,7 +122,7 @@ async def test_pfc_reset_alone(dut):
     """tq_pfc reset mid-orbit realigns while tq_pvfind stays aligned."""
     orbit_len = 6
     events = chain_events(3201, 20, spacing=3 * Z0_WIN)
-    lead = chain3env.topenv.LEAD
+    lead = chainenv.topenv.LEAD
     heads = [lead + FRAME * n for n in range(len(events))]
     first = heads[8] + 20
     last = first + 2
@@ -104,7 +142,7 @@ async def test_pfc_reset_alone(dut):
     values = {note: env.pf_read(note) for _, _, note in reads}
     env.expect(None not in values.values(), f"tq_pfc reads {values}")
     if None not in values.values():
-        env.expect(values["first"] == chain3env.topenv.ID_VALUE,
+        env.expect(values["first"] == chainenv.topenv.ID_VALUE,
                    f"ID read on the first cycle after reset gave 0x{values['first']:08x}")
         env.expect(values["after"] - values["aligning"] == 1,
                    f"VTX_UNMATCHED went from {values['aligning']} to {values['after']} over "
@@ -143,7 +181,7 @@ async def test_vertex_efficiency(dut):
         word = env.vtx_seen.get(head + PV_LATENCY)
         if word is None:
             missing += 1
-        elif abs(chain3env.pv_words.decode_vertex(word)["z0"] - event.pv_z0) <= Z0_WIN:
+        elif abs(chainenv.pv_words.decode_vertex(word)["z0"] - event.pv_z0) <= Z0_WIN:
             near += 1
     total = len(events)
     dut._log.info("chain: vertex within %d LSB of the true primary: %d of %d (%.0f%%), "
@@ -151,6 +189,70 @@ async def test_vertex_efficiency(dut):
     vertex_headers(env)
     check_latencies(env)
     env.conclude()
+
+
+@cocotb.test()
+async def test_pfc_jetmet(dut):
+    """Physics events through tq_pfc and tq_jetmet, tq_pfc's vertex link driven by the
+    testbench, against tq_pfc's model followed by jmmodel."""
+    dut.vtx_sel.value = VTX_FROM_PORT
+    hold_pvfind(dut)
+    dut.jm_aresetn.value = 0
+    dut.jm_presetn.value = 0
+
+    source = topenv.generator(1207)
+    events = [source.pileup(n_pu=40, n_jets=3) for _ in range(10)] + [source.full()]
+    trace = topenv.event_trace(events, gaps_seed=1208)
+    last = trace.event_cycles[-1]
+    trace.n_cycles = max(trace.n_cycles, last + PF_LATENCY + JM_LATENCY + 2 * FRAME)
+    pfc = topenv.TopEnv(dut, trace, probes=False)
+
+    stim = Stimulus()
+    heads = []
+    for head, slot in jetmet_slots(pfc.result, trace.n_cycles - FRAME):
+        heads.append(stim.slot(slot, head=head, drive=False))
+    stim.status_reads()
+    if stim.n_cycles() > trace.n_cycles:
+        raise ValueError(f"tq_jetmet accesses run to cycle {stim.n_cycles()}, the trace ends "
+                         f"on {trace.n_cycles}")
+    jetmet = JetMetEnv(dut, stim, prefix="jm_", drive=False)
+
+    bystander = []
+    follow = cocotb.start_soon(jetmet.follow(drivers.RESET_CYCLES))
+    beside = cocotb.start_soon(beside_pfc(dut, trace, bystander))
+    await pfc.run()
+    await follow
+    await beside
+    for text in bystander[:8]:
+        jetmet.fail(text)
+    jetmet.expect(not bystander, f"{len(bystander)} cycle(s) with tq_pvfind active in reset")
+
+    # the first tq_pfc frame carries event 0 with ORBIT set, so both blocks
+    # number the events alike
+    latencies = []
+    for cycle in jetmet.headers:
+        number = jetmet.observed[cycle][1] >> 32
+        if number >= len(trace.event_cycles):
+            continue
+        latencies.append(cycle - trace.event_cycles[number])
+        out = jetmet.frame_at(cycle)
+        flags = words.decode_out_header(jetmet.observed[cycle][1])
+        jetmet.expect(out is not None and flags["bx"] == trace.bx[number],
+                      f"event {number}: output header {flags}")
+    jetmet.expect(len(latencies) == len(events),
+                  f"{len(latencies)} output frames for {len(events)} chained events")
+    jetmet.expect(set(latencies) == {PF_LATENCY + JM_LATENCY},
+                  f"chain latencies {sorted(set(latencies))}, expected "
+                  f"{PF_LATENCY + JM_LATENCY}")
+    dut._log.info("chain latency over %d events, tq_pfc input header to m_jet header: %s cycles",
+                  len(latencies), ", ".join(str(v) for v in sorted(set(latencies))))
+    jetmet.expect(heads[0] == trace.event_cycles[0] + PF_LATENCY,
+                  f"tq_pfc's first frame on cycle {heads[0]}")
+    jets = sum(1 for h in heads for w in (stim.outputs[h] or [])[1:13] if w)
+    jetmet.expect(jets >= len(events), f"{jets} jets over {len(events)} chained events")
+    failures = pfc.failures + jetmet.failures
+    if failures:
+        raise AssertionError(f"{len(failures)} check(s) failed, first: {failures[0]}")
 
 
 # =============================================================================
@@ -167,7 +269,7 @@ if __name__ == "__main__":
             if path not in sources:
                 sources.append(path)
     sources += sorted(str(path) for path in (ROOT / "dv" / "sva").glob("*.sv"))
-    sources.append(str(HERE / "tq_chain3.v"))
-    os.environ["TQ_CHAIN3_STAGES"] = str(STAGES)
-    tqrun.run_bench("chain3", "tq_chain3", sources, "tb_chain3", HERE,
+    sources.append(str(HERE / "tq_chain.v"))
+    os.environ["TQ_CHAIN_STAGES"] = str(STAGES)
+    tqrun.run_bench("chain", "tq_chain", sources, "tb_chain", HERE,
                     parameters={"VTX_STAGES": STAGES})
