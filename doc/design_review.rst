@@ -138,7 +138,7 @@ J5     Minor     A saturated jet pT had no flag of its own    JET_SAT header bit
 The tq_pvfind plan was reviewed in the same way before its design work, by
 a reviewer who read the requirements, the plan and tq_pfc's interface
 specification. The benches are tb_pvfind, tb_pv_config, tb_pv_reduced and
-tb_chain3, and tq_pvfind_chk is the top-level bound checker. The findings
+tb_chain, and tq_pvfind_chk is the top-level bound checker. The findings
 and their coverage are listed below.
 
 =====  ========  ===========================================  ==========================================  ==============================================
@@ -146,7 +146,7 @@ No.    Severity  Failing case                                 Fix               
 =====  ========  ===========================================  ==========================================  ==============================================
 P1     Serious   The word took its BX from the counters,      The BX is latched on each event's cycle 1   tq_pvfind_chk a_word_bx and a_start_tag,
                  which step to event N+1 on cycle 48 of N,    and travels in the event tag to the word    tq_pv_peak_chk (word BX equal to the start
-                 so N's word filled tq_pfc's slot for N+1     (tq_pvfind design specification, section    tag's), tb_chain3.test_chain_events
+                 so N's word filled tq_pfc's slot for N+1     (tq_pvfind design specification, section    tag's), tb_chain.test_chain_events
                  and every event used the previous vertex     "Configuration epoch")
 P2     Minor     A missing cycle-0 beat was both a protocol   A missing or malformed cycle-0 beat is a    tb_pvfind.test_framing_faults,
                  error dropping the link and an alignment     protocol error and drops the link, an       test_pvfind_model.test_model_framing,
@@ -160,7 +160,7 @@ P4     Minor     A z0 clamp that could never fire, with       No clamp, floor(4N
                                                                                                           tb_pv_peak.random_windows
 P5     Minor     With s_trk0 down tq_pvfind never aligned     REF_PORT register                           tb_pv_config.test_ref_port,
                                                                                                           tb_pv_config.test_ref_port_1
-P6     Minor     After tq_pfc realigns, the word of the       Stated for chained use, one VTX_UNMATCHED   tb_chain3.test_pfc_reset_alone
+P6     Minor     After tq_pfc realigns, the word of the       Stated for chained use, one VTX_UNMATCHED   tb_chain.test_pfc_reset_alone
                  event before its aligning event finds no     after each tq_pfc alignment (tq_pvfind
                  open slot                                    interface specification, section "Chained
                                                               use")

@@ -20,7 +20,8 @@ dv/model/test_jetmet_model.py.
 The top-level benches tb_jetmet and tb_jm_config share one build of
 tq_jetmet, with tq_jetmet_chk, every unit checker and tq_jetmet_cover bound
 in. tb_jm_reduced runs four tb_jetmet tests on the reduced build (section 8),
-and tb_chain runs tq_pfc followed by tq_jetmet. The tests of these four
+and tb_chain runs tq_pfc followed by tq_jetmet, with tq_pvfind ahead of them
+(tq_pvfind test plan, section "Chained test"). The tests of these four
 benches are called top-level tests below. In each of them every m_jet
 beat is compared with the model on every cycle, every aligned event must give
 exactly one frame whose header leaves L_J cycles after its input header, and
@@ -30,10 +31,13 @@ Tests are named as ``bench.test``. Each directed case of the model package
 case, and asserts the outcomes that the case states, first on the model's
 prediction and then on the design.
 
-tb_chain.test_chain sends ten pile-up events and one full event through
-tq_pfc and on into tq_jetmet. The tq_pfc model feeds the tq_jetmet model,
-both blocks are compared with their models, and every event must reach m_jet
-exactly the sum of the two latencies after its tq_pfc input header.
+tb_chain.test_pfc_jetmet sends ten pile-up events and one full event through
+tq_pfc and on into tq_jetmet. tq_pfc's vertex link is driven by the
+testbench and tq_pvfind is held in reset. The tq_pfc model feeds the
+tq_jetmet model, both blocks are compared with their models, and every event
+must reach m_jet exactly the sum of the two latencies after its tq_pfc input
+header. The other tests of tb_chain compare m_jet in the same way behind
+tq_pvfind and tq_pfc.
 
 The unit benches tb_jm_ingress, tb_jm_cone, tb_jm_met, tb_jm_outsort and
 tb_jm_ctrl check each unit against a reference of their own, with the unit's
@@ -46,11 +50,11 @@ and every one of them must be hit by the top-level tests.
 
 make test runs the model tests and the unit benches, and make formal runs
 the proofs of section 7. The top-level benches are started by their own
-scripts (dv/top_jm/tb_jetmet.py, tb_jm_reduced.py and tb_chain.py). make
-test and make coverage do not run them yet, so make coverage neither counts
-their lines nor reads the cover points of tq_jetmet_cover. Rows m35 to m48
-of the mutant table lie in tq_jetmet units, and make mutants does not run
-them until their testbench is filled in.
+scripts (dv/top_jm/tb_jetmet.py, tb_jm_reduced.py and dv/top_pv/tb_chain.py).
+make test and make coverage do not run them yet, so make coverage neither
+counts their lines nor reads the cover points of tq_jetmet_cover. Rows m35
+to m48 of the mutant table lie in tq_jetmet units, and make mutants does not
+run them until their testbench is filled in.
 
 2 Targets
 =========
@@ -69,7 +73,7 @@ No  Target                                        Tests
                                                   tb_jm_cone.back_to_back_full, tq_jetmet_chk a_header_period,
                                                   tq_jm_ctrl_chk a_hdr_period
 3   Jet, missing-energy and header words          every top-level test, tb_jetmet.test_physics,
-    bit-match the bit-accurate model              tb_chain.test_chain
+    bit-match the bit-accurate model              tb_chain.test_pfc_jetmet
 4   On every event whose double-precision         tb_jetmet.test_met_accuracy, tb_jm_met.accuracy,
     magnitude is at least 40 LSB (10 GeV), MET    test_jetmet_model.test_met_accuracy
     is within 1 % of that magnitude plus 1 LSB,
@@ -151,7 +155,7 @@ Status counters and sticky bits    tb_jm_config.test_counter_rules,             
 Random traffic, faults and resets  tb_jm_config.test_random_traffic/seed=3,
                                    tb_jm_config.test_random_traffic/seed=11,
                                    tb_jm_ctrl.test_random_traffic
-Behind tq_pfc                      tb_chain.test_chain
+Behind tq_pfc                      every tb_chain test
 =================================  =================================================  ======================
 
 5 Directed cases

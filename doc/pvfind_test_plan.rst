@@ -147,32 +147,40 @@ byte strobes
 5 Chained test
 ==============
 
-tb_chain3 runs tq_pvfind, tq_pfc and tq_jetmet on the same track links,
-with m_vtx driving tq_pfc's vertex link through four register stages and
-tq_pfc's streams driving tq_jetmet (dv/top_pv/tq_chain3.v). Every output of
-the three blocks is compared on every cycle with the three models in
-series, and every APB read with the model of its block. Its tests are
-listed below.
+tb_chain runs tq_pvfind, tq_pfc and tq_jetmet on the same track links, with
+tq_pfc's streams driving tq_jetmet (dv/top_pv/tq_chain.v). The vertex link
+of tq_pfc is selected by the harness input vtx_sel, which each test sets
+before reset. With vtx_sel low, m_vtx drives the vertex link through four
+register stages. Every output of the three blocks is then compared on every
+cycle with the three models in series, and every APB read with the model of
+its block. With vtx_sel high, the testbench drives the vertex link itself,
+and tq_pvfind is held in reset with m_vtx tvalid and pready checked low on
+every cycle. The tests are listed below.
 
 ===================================  ==========================================  ==========================================
 Feature                              Test                                        Checks
 ===================================  ==========================================  ==========================================
-Vertex word used by its own event    tb_chain3.test_chain_events                 12 events with primary vertices more
+Vertex word used by its own event    tb_chain.test_chain_events                  12 events with primary vertices more
                                                                                  than 60 LSB apart and one full event.
                                                                                  Each tq_pfc header has VTX_MISS clear and
                                                                                  the Z0 of its own event's word, and the
                                                                                  stimulus is checked to change every
                                                                                  event's candidates when a word is
                                                                                  applied to the next event
-Latency through the chain            every tb_chain3 test                        L_V of 63 with the word on tq_pfc's
-                                                                                 cycle 67, L of 133 and L_J of 150
-tq_pfc reset alone and realigned     tb_chain3.test_pfc_reset_alone              tq_pfc aresetn alone mid-orbit, an ID
+Latency through the chain            tb_chain.test_chain_events,                 L_V of 63 with the word on tq_pfc's
+                                     tb_chain.test_pfc_reset_alone,              cycle 67, L of 133 and L_J of 150
+                                     tb_chain.test_vertex_efficiency
+tq_pfc reset alone and realigned     tb_chain.test_pfc_reset_alone               tq_pfc aresetn alone mid-orbit, an ID
                                                                                  read on the first cycle after it,
                                                                                  realignment on the next orbit start,
                                                                                  VTX_UNMATCHED up by exactly one
-Vertex finding on generator events   tb_chain3.test_vertex_efficiency            Share of 30 events within 20 LSB of the
+Vertex finding on generator events   tb_chain.test_vertex_efficiency             Share of 30 events within 20 LSB of the
                                                                                  true primary vertex, events without a
                                                                                  word, all outputs compared
+tq_pfc and tq_jetmet on a vertex     tb_chain.test_pfc_jetmet                    Ten pile-up events and one full event,
+link of the testbench                                                            tq_pfc against its model and tq_jetmet
+                                                                                 against jmmodel fed by it, L + L_J from
+                                                                                 tq_pfc's input header to m_jet
 ===================================  ==========================================  ==========================================
 
 6 Model tests

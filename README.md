@@ -135,7 +135,7 @@ tq_pvfind:
 |---|---|
 | `rtl/` | RTL, shared headers `tq_defs.vh`, `tq_jm_defs.vh` and `tq_pv_defs.vh`, file lists `*.f`, lint waivers |
 | `dv/model/` | Python reference models `tqmodel`, `jmmodel` and `pvmodel` (bit-accurate and double precision) and generators |
-| `dv/unit/`, `dv/top/`, `dv/top_jm/`, `dv/top_pv/` | cocotb unit benches, the top-level benches of each block, the two-block and three-block chains |
+| `dv/unit/`, `dv/top/`, `dv/top_jm/`, `dv/top_pv/` | cocotb unit benches, the top-level benches of each block, the chained bench of the three blocks |
 | `dv/sva/` | Bound SystemVerilog checkers and cover points |
 | `dv/formal/` | SymbiYosys proofs |
 | `dv/mutants/` | Deliberate test bugs, the tests that catch them and equivalence proofs |
@@ -164,10 +164,10 @@ run the ASAP7 flow and are not part of it.
 |---|---|
 | `make lint` | Verilator -Wall and slang on `rtl/tq_pfc.f`, `rtl/tq_jetmet.f` and `rtl/tq_pvfind.f`, waivers in `rtl/*.vlt` |
 | `make elab` | Yosys reads each block and fails on a latch, loop, driver conflict or memory |
-| `make test` | Model self-checks, unit benches, top-level benches of the three blocks at full and layout sizes, both chains |
+| `make test` | Model self-checks, unit benches, top-level benches of the three blocks at full and layout sizes, the chained bench |
 | `make formal` | SymbiYosys proofs in `dv/formal/` and the equivalence proofs in `dv/mutants/equivalence/` |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` on a copy of the RTL |
-| `make coverage` | Every full-size bench again with coverage, line and branch figures per block (the layout-size benches and the chains run in `make test` only) |
+| `make coverage` | Every full-size bench again with coverage, line and branch figures per block (the layout-size benches and the chained bench run in `make test` only) |
 | `make synth BLOCK=...` | Full-size synthesis and slow-corner timing on ASAP7 |
 | `make pnr BLOCK=... UNIT=... SIZE=...` | Layout at a set of layout sizes (`SIZE`, `reduced` unless given), one unit's module when `UNIT` is given |
 | `make gates BLOCK=...` | Synthesis at the layout sizes, reset from X and one top-level test on the netlist in Icarus |
@@ -312,7 +312,7 @@ before tq_jetmet's control took tq_pfc's shared modules.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Latency L_V, input header to vertex word | Constant, at most 68 cycles | 63 cycles for every event of every full-size top-level test, 64 at the layout size (32 bins), each equal to the LATENCY register of its build | `make test` |
-| Chain latency | Word on tq_pfc's vertex link by cycle 72 | 67 cycles through four register stages, tq_pfc 133 and tq_jetmet 150 behind it, every output of the three blocks equal to the three models in series | `make test` (`tb_chain3`) |
+| Chain latency | Word on tq_pfc's vertex link by cycle 72 | 67 cycles through four register stages, tq_pfc 133 and tq_jetmet 150 behind it, every output of the three blocks equal to the three models in series | `make test` (`tb_chain`) |
 | Fixed latency, formal | Proved | Scheduler: every aligned header followed by the copy and peak strobes at their offsets with the event's tag, none otherwise, unbounded (k-induction) | `make formal` |
 | Histogram total at the copy | Proved at a small bin count | 4 bins, unbounded (k-induction): each cycle's lane weights spread over the bins without loss, every fill and search bin equal to a reference that adds every matching lane across the copy and restart, and the search total equal to the reference total. The running-total form is a bound assertion in simulation | `make formal`, `make test` |
 | Throughput | One event every 48 cycles with all three links at 47 beats, none dropped | 20 back-to-back full events, 20 words | `make test` |
