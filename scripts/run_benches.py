@@ -41,13 +41,12 @@ BLOCKS = {
 # (dv/unit/*/tb_*.py) and model tests (dv/model/test_*.py) that are found run
 # as well, the benches with coverage.
 #
-# The layout sizes build other logic than the full size, and the chains
-# repeat the blocks' own top-level benches, so these run in make test alone.
+# The layout sizes build other logic than the full size, and the chained
+# bench repeats the blocks' own top-level benches, so these run in make test alone.
 # A large bench builds tq_pfc or tq_jetmet whole.
 BENCHES = [
     # bench                                    coverage  large
-    ("dv/top_jm/tb_chain.py",                  False,    True),
-    ("dv/top_pv/tb_chain3.py",                 False,    True),
+    ("dv/top_pv/tb_chain.py",                  False,    True),
     ("dv/top/tb_top.py",                       True,     True),
     ("dv/top/tb_reduced.py",                   False,    True),
     ("dv/top_pv/tb_pv_config.py",              True,     False),
