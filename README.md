@@ -274,27 +274,26 @@ so the unit has no sign-off figures yet.
 | Line coverage | 90% | 99.0% (978 of 988), and all 44 cover points of tq_jetmet_cover hit | `make coverage` |
 | Branch coverage | 90% | 98.5% (2374 of 2411) | `make coverage` |
 | Mutants | Caught, at most two waived | 14 rows: 11 caught, 1 proved equivalent by SymbiYosys (m45), 2 retired with their lines gone when the control modules were shared (m35, m36), none waived | `make mutants`, `make formal` |
-| Gate level, layout sizes | One top-level test, reset from X | On the RTL before tq_jm_ctrl took the shared control modules, not rerun since: 79,320-cell netlist in Icarus, every output known on all 346 cycles after reset, 6 events with 538 beats equal to the model, latency 150 | `make gates BLOCK=tq_jetmet` |
+| Gate level, layout sizes | One top-level test, reset from X | 79,539-cell netlist in Icarus: every output known on all 346 cycles after reset, 6 events with 538 beats equal to the model, latency 150 | `make gates BLOCK=tq_jetmet` |
 
 Synthesis at full size (`make synth BLOCK=tq_jetmet`), ASAP7 slow corner at
-320 MHz, before placement with the resets left untimed. These figures are
-from the RTL before tq_jm_ctrl took the shared control modules and were not
-rerun.
+320 MHz, before placement with the resets left untimed, on the current RTL
+with tq_jm_ctrl on the shared control modules.
 
 | Unit | Cells | Flip-flops | Area, um2 | Worst slack, ps |
 |---|---|---|---|---|
-| tq_jm_ctrl | 5,618 | 925 | 795.1 | 1897.1 |
+| tq_jm_ctrl | 5,750 | 928 | 801.0 | 1877.4 |
 | tq_jm_ingress | 14,641 | 4,459 | 2,504.7 | 2403.1 |
-| tq_jm_cone | 272,651 | 16,192 | 32,821.7 | 1718.1 |
-| tq_jm_met | 33,914 | 2,983 | 4,426.0 | 1727.5 |
-| tq_jm_outsort | 14,882 | 1,623 | 2,045.4 | 2492.5 |
-| Total | 341,706 | 26,182 | 42,592.8 | 1718.1 |
+| tq_jm_cone | 272,968 | 16,192 | 32,783.2 | 1699.0 |
+| tq_jm_met | 33,754 | 2,983 | 4,409.3 | 1681.9 |
+| tq_jm_outsort | 14,837 | 1,623 | 2,042.1 | 2497.1 |
+| Total | 341,950 | 26,185 | 42,540.2 | 1681.9 |
 
 Layout (`make pnr BLOCK=tq_jetmet UNIT=...`) is run unit by unit at the
 layout sizes, 2 ranks per region and 4 jets per event (`TQ_SIZE=reduced` in
 `syn/tq_jetmet/config.mk`), the sizes of the layout-size top-level test
 (`tb_jm_reduced`) and of `make gates BLOCK=tq_jetmet`. The whole block is
-79,320 cells there, and tq_jm_cone 34,530 before placement. Sign-off is
+79,539 cells there, and tq_jm_cone 34,530 before placement. Sign-off is
 that of tq_pfc. The figures below were measured under the earlier port rule
 and have not been rerun under the current one. tq_jm_ctrl was laid out
 before tq_jetmet's control took tq_pfc's shared modules.
@@ -384,7 +383,7 @@ tq_jetmet:
 
 - The layout sizes keep 2 of the 18 ranks per region, so the laid-out cone
   engines hold 12 candidates where the full size holds 108.
-- The block is 341,706 cells at full size. Each cone engine is about 137,000
+- The block is 341,950 cells at full size. Each cone engine is about 137,000
   cells against the architecture's estimate of 55,000, most of it in the 108
   cone tests of the loop, and tq_jm_met is about 34,000 against 20,000.
 - Timing of the full-size block is from synthesis only, before placement,
