@@ -3,10 +3,11 @@
 # =============================================================================
 import os
 import pathlib
+import shlex
 import sys
 import xml.etree.ElementTree as ET
 
-from cocotb_tools.runner import get_runner
+from cocotb_tools.runner import Verilator
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 RTL = pathlib.Path(os.environ.get("TQ_RTL_DIR", ROOT / "rtl")).resolve()
@@ -18,6 +19,46 @@ SIM_ARGS = [
     "--x-initial", "unique",
     "-O2",
 ]
+# The simulations are single-threaded, numpy's BLAS pool included
+SIM_ENV = {"OPENBLAS_NUM_THREADS": "1", "OMP_NUM_THREADS": "1"}
+
+
+def jobserver():
+    """True when MAKEFLAGS names a fifo job server that can be reached."""
+    for flag in shlex.split(os.environ.get("MAKEFLAGS", "")):
+        if flag.startswith("--jobserver-auth=fifo:"):
+            return os.path.exists(flag.split(":", 1)[1])
+    return False
+
+
+class Runner(Verilator):
+    """cocotb's Verilator runner with the C++ build on make's job server.
+
+    cocotb runs the C++ build as make -j 4, which takes four jobs beside
+    make's slots. Without -j the build joins the job server named in
+    MAKEFLAGS and holds no more than the slots it is given.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        for command in commands:
+            if command[0] == "make" and jobserver() and "-j" in command:
+                index = command.index("-j")
+                del command[index:index + 2]
+        return commands
+
+
+def build_args(coverage=False):
+    """Verilator arguments of every build, with coverage and TQ_CXX_OPT."""
+    args = list(SIM_ARGS)
+    if coverage or os.environ.get("TQ_COVERAGE") == "1":
+        args += ["--coverage-line", "--coverage-user"]
+
+    # Added C++ flags land after verilated.mk's OPT_FAST, so an -O level here
+    # replaces its -Os.
+    if os.environ.get("TQ_CXX_OPT"):
+        args += ["-CFLAGS", os.environ["TQ_CXX_OPT"]]
+    return args
 
 
 def read_filelist(path):
@@ -52,10 +93,8 @@ def run_bench(name, toplevel, sources, test_module, test_dir, seed=1,
               parameters=None, extra_args=(), testcase=None, coverage=False):
     """Build toplevel into BUILD/<name> and run test_module; exit nonzero on failure."""
     build_dir = BUILD / name
-    args = list(SIM_ARGS) + list(extra_args)
-    if coverage or os.environ.get("TQ_COVERAGE") == "1":
-        args += ["--coverage-line", "--coverage-user"]
-    runner = get_runner("verilator")
+    args = build_args(coverage) + list(extra_args)
+    runner = Runner()
     runner.build(
         sources=[str(s) for s in sources],
         includes=[str(RTL)],
@@ -75,7 +114,8 @@ def run_bench(name, toplevel, sources, test_module, test_dir, seed=1,
         testcase=testcase,
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env={"PYTHONPATH": os.pathsep.join([str(ROOT / "dv"), str(ROOT / "dv" / "model"), str(test_dir),
-                                                   os.environ.get("PYTHONPATH", "")])},
+                                                   os.environ.get("PYTHONPATH", "")]),
+                   **SIM_ENV},
     )
     failed = failures(results)
     if failed:
