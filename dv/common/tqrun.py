@@ -4,6 +4,7 @@
 import os
 import pathlib
 import shlex
+import shutil
 import sys
 import xml.etree.ElementTree as ET
 
@@ -29,6 +30,19 @@ def jobserver():
         if flag.startswith("--jobserver-auth=fifo:"):
             return os.path.exists(flag.split(":", 1)[1])
     return False
+
+
+def objcache():
+    """Put the C++ build on ccache when it is installed and OBJCACHE is not set.
+
+    Every build compiles the same Verilator and cocotb runtime files, and a
+    mutant build repeats most of its bench's model, so these come from the
+    cache. The cache is kept in build/ and starts empty in a clean tree.
+    """
+    if "OBJCACHE" in os.environ or not shutil.which("ccache"):
+        return
+    os.environ["OBJCACHE"] = "ccache"
+    os.environ["CCACHE_DIR"] = str(ROOT / "build" / "ccache")
 
 
 class Runner(Verilator):
@@ -94,6 +108,7 @@ def run_bench(name, toplevel, sources, test_module, test_dir, seed=1,
     """Build toplevel into BUILD/<name> and run test_module; exit nonzero on failure."""
     build_dir = BUILD / name
     args = build_args(coverage) + list(extra_args)
+    objcache()
     runner = Runner()
     runner.build(
         sources=[str(s) for s in sources],
