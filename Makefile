@@ -60,10 +60,14 @@ elab-%:
 # -----------------------------------------------------------------------------
 # Simulation
 # -----------------------------------------------------------------------------
+# make test runs the coverage benches with coverage and keeps their data with
+# a record of the sources it ran on. make coverage reports from that data
+# while the record matches and runs the benches whose data is missing or
+# stale, so it comes after make test when both are goals.
 test:
 	$(call timed,$(PYTHON) scripts/run_benches.py)
 
-coverage:
+coverage: | $(filter test all,$(MAKECMDGOALS))
 	$(call timed,$(PYTHON) scripts/run_benches.py --coverage)
 
 # -----------------------------------------------------------------------------

@@ -5,13 +5,18 @@
 import argparse
 import atexit
 import concurrent.futures
+import contextlib
 import fcntl
+import hashlib
+import importlib.metadata
 import json
 import os
 import pathlib
 import re
+import resource
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -20,6 +25,7 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
 BUILD = ROOT / "build"
+COVER = BUILD / "cov"
 # Wall-clock guard against a hung simulator. The benches share the cores
 # with the other targets, so a long bench can take twice its CPU time, and
 # every bench has its own cycle watchdog for a hung design.
@@ -41,9 +47,10 @@ BLOCKS = {
 # (dv/unit/*/tb_*.py) and model tests (dv/model/test_*.py) that are found run
 # as well, the benches with coverage.
 #
-# The layout sizes build other logic than the full size, and the chains
-# repeat the blocks' own top-level benches, so these run in make test alone.
-# A large bench builds tq_pfc or tq_jetmet whole.
+# A coverage bench is built with coverage in make test, and make coverage
+# reports from its data. The layout sizes build other logic than the full
+# size, and the chains repeat the blocks' own top-level benches, so these
+# are built without. A large bench builds tq_pfc or tq_jetmet whole.
 BENCHES = [
     # bench                                    coverage  large
     ("dv/top_jm/tb_chain.py",                  False,    True),
@@ -230,16 +237,53 @@ def is_model(bench):
     return pathlib.Path(bench).name.startswith("test_")
 
 
+# Process groups of the benches under way, killed if this script stops
+GROUPS = set()
+GROUPS_LOCK = threading.Lock()
+
+
 def run(command, log, env):
+    """Run one bench in a process group of its own; status, wall and CPU seconds.
+
+    The CPU time is that of the bench and every process it waited for, the
+    C++ build and the simulation included.
+    """
     start = time.monotonic()
+    with open(log, "w") as out:
+        process = subprocess.Popen(command, cwd=ROOT, env=env, stdin=subprocess.DEVNULL,
+                                   stdout=out, stderr=subprocess.STDOUT, process_group=0)
+    with GROUPS_LOCK:
+        GROUPS.add(process.pid)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        kill_group(process.pid)
+
+    timer = threading.Timer(TIMEOUT, expire)
+    timer.start()
     try:
-        with open(log, "w") as out:
-            result = subprocess.run(command, cwd=ROOT, env=env, stdout=out,
-                                    stderr=subprocess.STDOUT, timeout=TIMEOUT)
-        status = "pass" if result.returncode == 0 else "FAIL"
-    except subprocess.TimeoutExpired:
-        status = "TIMEOUT"
-    return status, time.monotonic() - start
+        _, code, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+        with GROUPS_LOCK:
+            GROUPS.discard(process.pid)
+    process.returncode = os.waitstatus_to_exitcode(code)
+    status = "TIMEOUT" if expired.is_set() else "pass" if process.returncode == 0 else "FAIL"
+    return status, time.monotonic() - start, usage.ru_utime + usage.ru_stime
+
+
+def kill_group(pid):
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def kill_groups():
+    with GROUPS_LOCK:
+        for pid in GROUPS:
+            kill_group(pid)
 
 
 def counts(log):
@@ -258,21 +302,117 @@ def counts(log):
     return tests, fails, skips
 
 
-def report(status, name, log, seconds):
+def report(status, name, log, wall, cpu, note=""):
     tests, fails, skips = counts(log)
     print(f"{status:8} {name:36} tests {tests:4}  failed {fails:3}  skipped {skips:3}"
-          f"  {seconds:7.1f} s  {log.relative_to(ROOT)}", flush=True)
+          f"  {wall:7.1f} s  cpu {cpu:7.1f} s  {log.relative_to(ROOT)}{note}", flush=True)
+
+
+def cpu_seconds():
+    """User and system time of this script and every process it waited for."""
+    total = 0.0
+    for who in (resource.RUSAGE_SELF, resource.RUSAGE_CHILDREN):
+        usage = resource.getrusage(who)
+        total += usage.ru_utime + usage.ru_stime
+    return total
 
 
 # -----------------------------------------------------------------------------
-# Coverage
+# Coverage records
 # -----------------------------------------------------------------------------
-def collect(folder, stem, store):
-    """Move the coverage files a bench left in its own build folder into the store."""
-    found = sorted(folder.rglob("coverage.dat"))
-    for index, path in enumerate(found):
-        shutil.move(str(path), store / f"{stem}_{index}.dat")
-    return len(found)
+# A coverage bench runs in make test and leaves its coverage files in
+# STORE/<stem> and a record in RUNS/<stem>.json: the digest of the sources
+# and tools it ran on, its result and the hash of every coverage file. make
+# coverage takes a bench from its record only while both hashes still
+# match, and runs it again otherwise.
+RUNS = COVER / "runs"
+STORE = COVER / "dat"
+# build options and bench settings that change a result
+SETTINGS = re.compile(r"^(TQ|TQV|TQJ|COCOTB|VERILATOR)_")
+
+
+def tools():
+    verilator = subprocess.run(["verilator", "--version"], capture_output=True, text=True)
+    return "\n".join([verilator.stdout.strip(), importlib.metadata.version("cocotb"),
+                      sys.version])
+
+
+def digest(tools_text):
+    """Hash of the RTL, the benches, the tools and the settings in the environment."""
+    hasher = hashlib.sha256(tools_text.encode())
+    rtl = pathlib.Path(os.environ.get("TQ_RTL_DIR", ROOT / "rtl")).resolve()
+    for folder in (rtl, ROOT / "dv"):
+        hasher.update(f"\0{folder}\0".encode())
+        for path in sorted(folder.rglob("*")):
+            if path.is_file() and "__pycache__" not in path.parts:
+                hasher.update(f"\0{path.relative_to(folder)}\0".encode())
+                hasher.update(path.read_bytes())
+    for name, value in sorted(os.environ.items()):
+        if SETTINGS.match(name) and name not in ("TQ_JOBS", "TQ_BUILD_DIR", "TQ_COVERAGE"):
+            hasher.update(f"\0{name}={value}".encode())
+    return hasher.hexdigest()
+
+
+def file_hash(path):
+    hasher = hashlib.sha256()
+    with open(path, "rb") as handle:
+        for block in iter(lambda: handle.read(1 << 20), b""):
+            hasher.update(block)
+    return hasher.hexdigest()
+
+
+def collect(folder, stem):
+    """Move the coverage files a bench left in its own build folder to STORE/<stem>."""
+    store = STORE / stem
+    store.mkdir(parents=True, exist_ok=True)
+    data = {}
+    for index, path in enumerate(sorted(folder.rglob("coverage.dat"))):
+        target = store / f"{index}.dat"
+        shutil.move(str(path), target)
+        data[target.name] = file_hash(target)
+    return data
+
+
+def forget(stem, sim):
+    """Drop the record and coverage files of a bench before it runs again."""
+    (RUNS / f"{stem}.json").unlink(missing_ok=True)
+    shutil.rmtree(STORE / stem, ignore_errors=True)
+    for stale in sim.rglob("coverage.dat"):
+        stale.unlink()
+
+
+@contextlib.contextmanager
+def bench_lock(stem):
+    handle = os.open(RUNS / f"{stem}.lock", os.O_RDWR | os.O_CREAT)
+    try:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        yield
+    finally:
+        os.close(handle)
+
+
+def write_record(stem, record):
+    path = RUNS / f"{stem}.json"
+    temporary = path.with_suffix(".tmp")
+    temporary.write_text(json.dumps(record, indent=1, sort_keys=True) + "\n")
+    temporary.replace(path)
+
+
+def read_record(stem, current):
+    """The record of a bench's last coverage run, or None if its sources or data changed."""
+    try:
+        record = json.loads((RUNS / f"{stem}.json").read_text())
+    except (OSError, ValueError):
+        return None
+    if record.get("digest") != current or record.get("status") == "TIMEOUT":
+        return None
+    if not (RUNS / f"{stem}.log").is_file():
+        return None
+    for name, expected in record.get("data", {}).items():
+        path = STORE / stem / name
+        if not path.is_file() or file_hash(path) != expected:
+            return None
+    return record
 
 
 def summarize(info):
@@ -327,19 +467,21 @@ def cover_report(merged, module):
     return 1 if missed else 0
 
 
-def coverage_report(store):
-    dats = sorted(str(p) for p in store.glob("*.dat"))
+def coverage_report(dats):
     if not dats:
         print("coverage: FAIL, no coverage data")
         return 1
-    merged = store.parent / "merged.dat"
-    info = store.parent / "merged.info"
+    merged = COVER / "merged.dat"
+    info = COVER / "merged.info"
+    annotated = COVER / "annotated"
     for stale in (merged, info):
         stale.unlink(missing_ok=True)
+    shutil.rmtree(annotated, ignore_errors=True)
+    dats = [str(path) for path in dats]
     subprocess.run(["verilator_coverage", "--write", str(merged), *dats], check=True)
     subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
-    subprocess.run(["verilator_coverage", "--annotate", str(store.parent / "annotated"),
-                    str(merged)], check=True, stdout=subprocess.DEVNULL)
+    subprocess.run(["verilator_coverage", "--annotate", str(annotated), str(merged)],
+                   check=True, stdout=subprocess.DEVNULL)
     files = summarize(info)
 
     # every RTL file with procedural code must appear, since only that carries
@@ -379,7 +521,7 @@ def coverage_report(store):
             print(f"coverage: {block} {kind:6} {hit:6} of {total:6}  {figure:5.1f} %  "
                   f"target {TARGET:.0f} %  {verdict}")
         failed |= cover_report(merged, module)
-    print(f"coverage: annotated sources in {(store.parent / 'annotated').relative_to(ROOT)}")
+    print(f"coverage: annotated sources in {annotated.relative_to(ROOT)}")
     return failed
 
 
@@ -388,7 +530,8 @@ def coverage_report(store):
 # -----------------------------------------------------------------------------
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--coverage", action="store_true",
+                        help="report coverage, running only the benches without current data")
     parser.add_argument("-j", "--jobs", type=int, default=job_count(os.environ.get("TQ_JOBS")),
                         help="slots in use at once, the cores or make's -j unless given")
     parser.add_argument("--only", nargs="+", default=[], metavar="BENCH",
@@ -396,16 +539,15 @@ def main():
     options = parser.parse_args()
 
     mode = "coverage" if options.coverage else "test"
-    folder = BUILD / ("cov" if options.coverage else "test")
+    folder = COVER if options.coverage else BUILD / "test"
     logs = folder / "logs"
-    store = BUILD / "cov" / "dat"
     times = folder / "times.json"
     if logs.exists():
         shutil.rmtree(logs)
     logs.mkdir(parents=True)
-    if options.coverage:
-        shutil.rmtree(store, ignore_errors=True)
-        store.mkdir(parents=True)
+    RUNS.mkdir(parents=True, exist_ok=True)
+    tools_text = tools()
+    current = digest(tools_text)
 
     benches = bench_list()
     stems = [pathlib.Path(bench).stem for bench in benches]
@@ -436,48 +578,104 @@ def main():
         chosen = [bench for bench in chosen if benches[bench][0]]
 
     seconds = history(times)
-    order = longest_first(chosen, seconds)
     lock = threading.Lock()
+    spent = {"cpu": 0.0}
+    data = {}
+    changed = []
+
+    def finish(bench, status, log, wall, cpu, note=""):
+        with lock:
+            report(status, bench, log, wall, cpu, note)
+            if status == "pass" and not note:
+                seconds[bench] = round(wall, 1)
+            if not note:
+                spent["cpu"] += cpu
+
+    def reuse(bench, record):
+        """Report a coverage bench from the record of its last run."""
+        stem = pathlib.Path(bench).stem
+        log = logs / f"{stem}.log"
+        shutil.copyfile(RUNS / f"{stem}.log", log)
+        finish(bench, record["status"], log, record["wall"], record["cpu"],
+               "  (earlier run)")
+        data[bench] = [STORE / stem / name for name in sorted(record["data"])]
+        return record["status"] == "pass", bool(record["data"])
 
     def work(bench):
         stem = pathlib.Path(bench).stem
         log = logs / f"{stem}.log"
-        env = dict(os.environ)
+        env = dict(os.environ, OPENBLAS_NUM_THREADS="1", OMP_NUM_THREADS="1")
         command = [sys.executable, bench]
         if is_model(bench):
             command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", bench]
+        if not benches[bench][0]:
+            status, wall, cpu = run(command, log, env)
+            if status == "pass" and not counts(log)[0]:
+                status = "NO TESTS"
+            finish(bench, status, log, wall, cpu)
+            return status == "pass", True
 
-        # Each bench builds and runs in a folder of its own, so that the
-        # coverage file it leaves there is never taken by another one.
-        sim = BUILD / "cov" / "sim" / stem
-        if options.coverage:
-            env["TQ_COVERAGE"] = "1"
-            env["TQ_BUILD_DIR"] = str(sim)
-            for stale in sim.rglob("coverage.dat"):
-                stale.unlink()
-        status, elapsed = run(command, log, env)
-        if status == "pass" and not counts(log)[0]:
-            status = "NO TESTS"
-        found = collect(sim, stem, store) if options.coverage else 1
-        with lock:
-            report(status, bench, log, elapsed)
-            if not found:
-                print(f"coverage: FAIL, {bench} left no coverage data", flush=True)
-            if status == "pass":
-                seconds[bench] = round(elapsed, 1)
+        # Each coverage bench builds and runs in a folder of its own, so that
+        # the coverage file it leaves there is never taken by another one. A
+        # lock keeps a make test and a make coverage that run at once from
+        # building there together.
+        sim = COVER / "sim" / stem
+        with bench_lock(stem):
+            if options.coverage:
+                record = read_record(stem, current)
+                if record:
+                    return reuse(bench, record)
+            forget(stem, sim)
+            env.update(TQ_COVERAGE="1", TQ_BUILD_DIR=str(sim))
+            status, wall, cpu = run(command, RUNS / f"{stem}.log", env)
+            shutil.copyfile(RUNS / f"{stem}.log", log)
+            if status == "pass" and not counts(log)[0]:
+                status = "NO TESTS"
+            found = collect(sim, stem)
+            if digest(tools_text) == current:
+                write_record(stem, {"digest": current, "status": status, "wall": round(wall, 1),
+                                    "cpu": round(cpu, 1), "data": found})
+            else:
+                changed.append(bench)
+        finish(bench, status, log, wall, cpu)
+        data[bench] = [STORE / stem / name for name in sorted(found)]
         return status == "pass", bool(found)
 
     start = time.monotonic()
+    results = []
+    if options.coverage:
+        records = {bench: read_record(pathlib.Path(bench).stem, current) for bench in chosen}
+        results += [reuse(bench, records[bench]) for bench in chosen if records[bench]]
+        chosen = [bench for bench in chosen if not records[bench]]
     slots = Slots(options.jobs)
-    results = dispatch([(bench, benches[bench][1]) for bench in order], work, slots)
-    for ok, found in results:
+    order = longest_first(chosen, seconds)
+
+    # The benches run in process groups of their own, out of reach of the
+    # terminal's signals, so they are stopped here.
+    def stop(number, _):
+        kill_groups()
+        sys.exit(128 + number)
+
+    for number in (signal.SIGINT, signal.SIGTERM):
+        signal.signal(number, stop)
+    results += dispatch([(bench, benches[bench][1]) for bench in order], work, slots)
+    for ok, _ in results:
         passed += ok
-        failed += (not ok) + (not found)
+        failed += not ok
     times.write_text(json.dumps(seconds, indent=1, sort_keys=True) + "\n")
 
     if options.coverage:
         print("coverage: model tests are not run, they hold no RTL")
-        failed += coverage_report(store)
+        for bench in sorted(data):
+            if not data[bench]:
+                print(f"coverage: FAIL, {bench} left no coverage data")
+                failed += 1
+        for bench in sorted(changed):
+            print(f"coverage: FAIL, the sources changed while {bench} ran")
+        failed += len(changed)
+        failed += coverage_report([path for bench in sorted(data) for path in data[bench]])
+    print(f"{mode}: CPU {spent['cpu']:.1f} s in the benches run here, {cpu_seconds():.1f} s "
+          f"in all, user and system")
     print(f"{mode}: {passed} passed, {failed} failed, {time.monotonic() - start:.1f} s "
           f"on {slots.cap} slots")
     return 1 if failed else 0

@@ -154,20 +154,23 @@ make lint elab test formal mutants coverage
 
 It needs Verilator 5.052, slang, Yosys with read_slang, SymbiYosys and
 Python 3.11 with cocotb 2.1, cocotbext-apb, NumPy and pytest. `.ci/run`
-installs the Python packages and runs it with one make job server of as
-many slots as the machine has cores (`TQ_JOBS` sets another number), shared
-by the targets and by the benches, proofs and mutants inside them, and prints
-each target's wall time at the end. `make synth`, `make pnr` and `make gates`
-run the ASAP7 flow and are not part of it.
+installs the Python packages and ccache and runs it with one make job server
+of as many slots as the machine has cores (`TQ_JOBS` sets another number),
+shared by the targets and by the benches, proofs and mutants inside them.
+The C++ builds of the benches take their jobs from the same server and are
+cached in `build/ccache` when ccache is installed. At the end `.ci/run`
+prints each target's wall time and the CPU time of the whole run.
+`make synth`, `make pnr` and `make gates` run the ASAP7 flow and are not
+part of it.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on `rtl/tq_pfc.f`, `rtl/tq_jetmet.f` and `rtl/tq_pvfind.f`, waivers in `rtl/*.vlt` |
 | `make elab` | Yosys reads each block and fails on a latch, loop, driver conflict or memory |
-| `make test` | Model self-checks, unit benches, top-level benches of the three blocks at full and layout sizes, both chains |
+| `make test` | Model self-checks, unit benches, top-level benches of the three blocks at full and layout sizes, both chains, with each bench's wall and CPU time. The unit and full-size benches are built with coverage and keep their data for `make coverage` |
 | `make formal` | SymbiYosys proofs in `dv/formal/` and the equivalence proofs in `dv/mutants/equivalence/` |
 | `make mutants` | Every row of `dv/mutants/mutants.tsv` on a copy of the RTL |
-| `make coverage` | Every full-size bench again with coverage, line and branch figures per block (the layout-size benches and the chains run in `make test` only) |
+| `make coverage` | Line and branch figures per block and the named cover points, merged from the data `make test` left on the same sources. A bench whose data is missing or older than the sources runs first. The layout-size benches and the chains are not counted |
 | `make synth BLOCK=...` | Full-size synthesis and slow-corner timing on ASAP7 |
 | `make pnr BLOCK=... UNIT=... SIZE=...` | Layout at a set of layout sizes (`SIZE`, `reduced` unless given), one unit's module when `UNIT` is given |
 | `make gates BLOCK=...` | Synthesis at the layout sizes, reset from X and one top-level test on the netlist in Icarus |
