@@ -199,9 +199,20 @@ def shuffle(items, key):
     return result.stdout.splitlines()
 
 
-def draw(count, rows, units, own):
+def named_files(names):
+    """The unit of each named file, the first unit in UNITS whose list holds it."""
+    files = {}
+    for units, own in BLOCKS.values():
+        for name, unit in unit_files(units, own).items():
+            files.setdefault(name, unit)
+    unknown = [name for name in names if name not in files]
+    if unknown:
+        sys.exit(f"mutants: {', '.join(unknown)} in no unit's file list, draw refused")
+    return {name: files[name] for name in names}
+
+
+def draw(count, rows, files):
     taken = {(row["file"], row["line"]) for row in rows}
-    files = unit_files(units, own)
     missing = [name for name in files if not (RTL / name).is_file()]
     if missing:
         sys.exit(f"mutants: {', '.join(missing)} not written yet, draw refused")
@@ -428,6 +439,8 @@ def main():
                              help="append this many rows to an existing table")
     draw_parser.add_argument("--block", choices=BLOCKS, default="pfc",
                              help="draw over the units of this block")
+    draw_parser.add_argument("--files", nargs="+", default=[],
+                             help="draw over these files under rtl/ alone")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("ids", nargs="*")
     run_parser.add_argument("-j", "--jobs", type=int, default=job_count(os.environ.get("TQ_JOBS")),
@@ -448,7 +461,11 @@ def main():
     if options_.command == "draw":
         if rows and not options_.add:
             sys.exit("mutants: the table exists, later draws only add rows (draw --add N)")
-        rows = draw(options_.add or COUNT, rows, *BLOCKS[options_.block])
+        if options_.files:
+            files = named_files(options_.files)
+        else:
+            files = unit_files(*BLOCKS[options_.block])
+        rows = draw(options_.add or COUNT, rows, files)
         save(rows)
         show(rows)
         return 0
