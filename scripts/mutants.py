@@ -33,7 +33,7 @@ TOPS = ("tq_pfc.v", "tq_jetmet.v", "tq_pvfind.v")
 COLUMNS = ("id", "unit", "file", "line", "class", "old", "new", "bench", "testcase", "status",
            "reason")
 # rows that are kept in the table but not run, each with its reason
-RETIRED = ("line gone", "equivalent", "waived")
+RETIRED = ("line gone", "no build", "equivalent", "waived")
 SEED = "tarqeq-pfc mutants"
 COUNT = 30
 TIMEOUT = 3600
