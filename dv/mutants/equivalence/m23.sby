@@ -12,6 +12,14 @@
 # abc pdr, so the prove result is unbounded. Out-of-range selects in the
 # register file give x bits, which are made free on every cycle; that only
 # adds behaviour. The cover task reaches a release after a reset.
+#
+# The size cannot be reduced, because the argument rests on the release
+# and freeze times of tq_ctrl, which are fixed by the product. The first
+# release after a reset is reached at step 80, so the cover is checked from
+# step 76 on. Earlier steps are unrolled without a solver call, which took
+# most of the run time. The trace is written as a witness file (.yw) only,
+# because its VCD is slow to dump at this depth. A cover left unreached
+# fails the run, as does a failed or undecided proof.
 
 [tasks]
 prove
@@ -21,6 +29,8 @@ cover
 prove: mode prove
 cover: mode cover
 cover: depth 84
+cover: skip 76
+cover: vcd off
 
 [engines]
 prove: abc pdr
