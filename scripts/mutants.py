@@ -37,6 +37,7 @@ RETIRED = ("line gone", "no build", "equivalent", "waived")
 SEED = "tarqeq-pfc mutants"
 COUNT = 30
 TIMEOUT = 3600
+CXX_OPT = "-O0"
 
 sys.path.insert(0, str(ROOT / "dv" / "common"))
 from tqrun import read_filelist  # noqa: E402
@@ -342,20 +343,12 @@ def apply(ident, work):
     return 0
 
 
-def run_one(row, number):
-    if row["status"] in RETIRED:
-        return row["status"]
-    if not row["bench"]:
-        return "no bench"
-    if number is None:
-        return "LINE GONE"
-    work = WORK / row["id"]
-    copy(row, number, work)
-
-    env = dict(os.environ, TQ_RTL_DIR=str(work / "rtl"), TQ_BUILD_DIR=str(work / "sim"))
-    if row["testcase"]:
-        env["COCOTB_TEST_FILTER"] = rf"\.{re.escape(row['testcase'])}$"
-    log = work / "run.log"
+def run_case(row, work, env, case):
+    """One bench run on the mutant copy, of one test case or of the whole bench."""
+    env = dict(env)
+    if case:
+        env["COCOTB_TEST_FILTER"] = rf"\.{re.escape(case)}$"
+    log = work / (f"run_{case}.log" if case else "run.log")
     try:
         with open(log, "w") as out:
             result = subprocess.run([sys.executable, row["bench"]], cwd=ROOT, env=env,
@@ -369,11 +362,34 @@ def run_one(row, number):
     # A failing test or a bound assertion that stops the simulation is a kill.
     # The bench also fails when the filter matches no test, so a named test
     # must be seen running.
-    if row["testcase"] and not re.search(rf"running \S+\.{re.escape(row['testcase'])}\b", text):
+    if case and not re.search(rf"running \S+\.{re.escape(case)}\b", text):
         return "NO TEST"
     if re.search(r"\*\*\s+\S+\s+FAIL\b|Assertion failed", text):
         return "killed"
     return "BUILD ERROR"
+
+
+def run_one(row, number):
+    if row["status"] in RETIRED:
+        return row["status"]
+    if not row["bench"]:
+        return "no bench"
+    if number is None:
+        return "LINE GONE"
+    work = WORK / row["id"]
+    copy(row, number, work)
+
+    # The named test cases run in turn and the first kill ends the row.
+    # Mutant builds compile at -O0, because most of a row's time is the
+    # compile of a model that runs one short test.
+    env = dict(os.environ, TQ_RTL_DIR=str(work / "rtl"), TQ_BUILD_DIR=str(work / "sim"))
+    env.setdefault("TQ_CXX_OPT", CXX_OPT)
+    status = "SURVIVED"
+    for case in row["testcase"].split() or [""]:
+        status = run_case(row, work, env, case)
+        if status != "SURVIVED":
+            break
+    return status
 
 
 def run(ids, jobs):
@@ -448,7 +464,8 @@ def main():
     bench_parser = sub.add_parser("bench", help="set the bench of a unit's rows")
     bench_parser.add_argument("unit", choices=UNITS)
     bench_parser.add_argument("bench")
-    bench_parser.add_argument("testcase", nargs="?", default="")
+    bench_parser.add_argument("testcase", nargs="*", default=[],
+                              help="test cases run in turn until one kills the mutant")
     bench_parser.add_argument("--rows", nargs="+", default=[],
                               help="set only these rows of the unit")
     apply_parser = sub.add_parser("apply", help="write one mutant's RTL copy for a proof")
@@ -476,7 +493,7 @@ def main():
         for row in rows:
             if row["unit"] == options_.unit and (not options_.rows or row["id"] in options_.rows):
                 row["bench"] = options_.bench
-                row["testcase"] = options_.testcase
+                row["testcase"] = " ".join(options_.testcase)
         save(rows)
         return 0
     if options_.command == "apply":
