@@ -177,11 +177,15 @@ part of it.
 
 ## Measured results
 
-`.ci/run` from a fresh clone with an empty HOME took 40.3 minutes on an
-8-core machine, with the layout runs of that machine suspended: lint 28 s,
-elab 23 s, test 34.2 min, formal 17.8 min, mutants 28.9 min and coverage
-39.7 min, all running together after lint and elab. The requirements aim
-at half an hour.
+`.ci/run` from a fresh clone with an empty HOME, under `/usr/bin/time -v`,
+took 11.9 minutes of wall time on an 8-core machine and 89.5 minutes of CPU
+time (5,021.6 s user and 347.6 s system), with the one layout run of that
+machine suspended. In wall time by target: lint 16.6 s, elab 17.3 s, test
+11.5 min, formal 3.2 min, mutants 10.9 min and coverage 1.1 s, the last
+reporting from the data that make test left. The benches took 65.8 of the
+89.5 CPU-minutes (make test prints each bench's CPU time), tb_chain 772.6 s
+and tb_top 709.9 s the largest. On a two-core machine the same work needs
+at least about 45 minutes of wall time. That was not measured.
 
 The figures below were measured on the current RTL by the make target named
 in each row, unless a row says otherwise.
@@ -199,7 +203,7 @@ in each row, unless a row says otherwise.
 | tq_outsort no loss, no duplication | Proved at small sizes | 5 candidates, 3 slots, unbounded (k-induction) | `make formal` |
 | Line coverage | 90% | 100.0% (1288 of 1288, the shared control modules included), and all 26 cover points of tq_pfc_cover hit | `make coverage` |
 | Branch coverage | 90% | 99.2% (4436 of 4474) | `make coverage` |
-| Mutants | Caught, at most two waived | 34 rows: 28 caught, 3 proved equivalent (m12 and m23 by SymbiYosys, m34 by eqy), 3 retired with their lines gone, none waived | `make mutants`, `make formal` |
+| Mutants | Caught, at most two waived | 35 rows: 29 caught (m69, in the configuration bank that tq_jetmet and tq_pvfind share, among them), 3 proved equivalent (m12 and m23 by SymbiYosys at the product size, m34 by eqy at 5 candidates in 2 steps of 3), 3 retired with their lines gone, none waived | `make mutants`, `make formal` |
 | Gate level, layout capacities | One top-level test, reset from X | 148,362-cell netlist in Icarus: control outputs known on all 239 cycles after reset, 4 events with 1005 beats equal to the model, latency 133 | `make gates` |
 
 Synthesis at full size (`make synth`), ASAP7 slow corner at 320 MHz, before
@@ -322,7 +326,7 @@ before tq_jetmet's control took tq_pfc's shared modules.
 | Vertex found within 20 LSB of the true primary vertex | Reported, no target | Full size: 40 of 40 pile-up events and 20 of 20 full events, none without a word; chain: 30 of 30. Layout size (32 bins of 32 LSB): 31 of 40 and 11 of 20 | `make test` |
 | Line coverage | 90% | 100.0% (341 of 341), and all 41 cover points of tq_pvfind_cover hit | `make coverage` |
 | Branch coverage | 90% | 100.0% (834 of 834) | `make coverage` |
-| Mutants | Caught, at most two waived | 12 rows drawn before any run, 6 in control logic: 11 caught, 1 waived (m54, an out-of-range select that reads as zero in two-state simulation and that lint refuses) | `make mutants` |
+| Mutants | Caught, at most two waived | 23 rows in three draws, each committed before its first run (12 over the four units, 8 over tq_pv_hist and tq_pv_peak's submodules, 3 more over the submodules the second draw missed): 19 caught, 3 retired as sources that do not build (m65, m67, m71), 1 waived (m54, an out-of-range select that reads as zero in two-state simulation and that lint refuses) | `make mutants` |
 | Gate level, layout size | One top-level test, reset from X | 39,312-cell netlist in Icarus: m_vtx, pready and pslverr known on all 164 cycles after reset, an aligning header and an ID read on the first cycle after it, 7 events with 414 m_vtx cycles equal to the model, latency 64 | `make gates BLOCK=tq_pvfind` |
 
 Synthesis at full size (`make synth BLOCK=tq_pvfind`), ASAP7 slow corner at
@@ -348,13 +352,6 @@ global routing 35 endpoints with 35 buffers. It was in detailed routing when
 it was stopped, so the block has no sign-off figures yet.
 
 ## Known issues
-
-All blocks:
-
-- CI takes about 40 minutes on 8 cores against the half hour the
-  requirements aim at. Coverage (39.7 min) and test (34.2 min) run side by
-  side and each builds every full-size bench, so the full-size benches are
-  built and run twice.
 
 tq_pfc:
 
@@ -428,8 +425,11 @@ tq_pvfind:
   tq_pv_ctrl_regs) each keep their own APB access phase, and the status and
   frame modules stay per block, because their counter lists, register maps
   and alignment rules differ. The status counter, configuration banks and
-  strobe are shared. The line of the shared configuration bank that mutant
-  m35 covered in tq_jetmet's copy is covered by no row now.
+  strobe are shared.
+- tq_pv_peak_max has no mutant that runs. Its only row (m71) and two of the
+  four rows in tq_pv_peak_div (m65, m67) replace the index of a generate
+  block, which gives a source that does not build, so the maximum tree's
+  tie-break is graded by the peak bench's directed cases alone.
 
 ## Release status of tq_pfc
 
