@@ -40,6 +40,7 @@ PF_LATENCY = topenv.LATENCY
 JM_LATENCY = jmenv.LATENCY
 VTX_LAST = 72
 STAGES = int(os.environ.get("TQ_CHAIN_STAGES", "4"))
+DEPTH = int(os.environ.get("TQ_CHAIN_DEPTH", "9"))
 CLOCK_PS = jmenv.CLOCK_PS
 RESET_CYCLES = jmenv.RESET_CYCLES
 APB_CYCLES = 3
@@ -115,7 +116,7 @@ def unchanged_events(env):
     whose candidate beats all agree with the right run would not show the
     fault.
     """
-    trace = dataclasses.replace(env.pf.trace, vtx=misrouted(env.pv, env.trace))
+    trace = dataclasses.replace(env.pf.trace, vtx=misrouted(env.pv, env.trace, env.stages))
     wrong = Model(Config(), mode="bit").run(trace, writes=env.pf.plan.writes)
     right = {frame.header_cycle: frame for frame in env.pf.result.frames}
     out = []
@@ -186,10 +187,14 @@ class ChainEnv:
     its model, and tq_pfc's model frames are tq_jetmet's input slots.
     """
 
-    def __init__(self, dut, events, orbit_len=6, gaps_seed=None, pf_resets=(), pf_reads=()):
+    def __init__(self, dut, events, orbit_len=6, gaps_seed=None, pf_resets=(), pf_reads=(),
+                 stages=STAGES):
+        if not 0 <= stages <= DEPTH:
+            raise ValueError(f"{stages} vertex stages, the harness has {DEPTH}")
         self.dut = dut
         self.log = dut._log
         self.failures = []
+        self.stages = stages
 
         trace = link_trace(events, orbit_len, gaps_seed, pf_resets)
         last = trace.event_cycles[-1]
@@ -215,7 +220,7 @@ class ChainEnv:
         for access in bus.accesses:
             if not access.write:
                 access.expect, access.error = self.pv.read(access.offset, access.setup + 1)
-        trace.vtx = vertex_link(self.pv)
+        trace.vtx = vertex_link(self.pv, stages)
 
         # tq_pfc, whose vertex link is the delayed m_vtx
         accesses = [topenv.apb_read(cycle, register, note=note)
@@ -240,6 +245,9 @@ class ChainEnv:
         self.vtx_seen = {}
         self.vtx_mismatches = []
         self.pv_latencies = []
+        self.headers = {}
+        self.link_words = {}
+        self.offsets = {}
 
     def fail(self, text):
         self.failures.append(text)
@@ -281,6 +289,13 @@ class ChainEnv:
         if seen[0]:
             self.vtx_seen[cycle] = seen[1]
 
+    def _sample_link(self, cycle):
+        dut = self.dut
+        if int(dut.s_trk0_tvalid.value) and int(dut.s_trk0_tuser.value):
+            self.headers[cycle] = dut.s_trk0_tdata.value.to_unsigned() & 0xFFF
+        if int(dut.pf_vtx_tvalid.value):
+            self.link_words[cycle] = dut.pf_vtx_tdata.value.to_unsigned()
+
     # -------------------------------------------------------------------------
     # Run
     # -------------------------------------------------------------------------
@@ -306,6 +321,7 @@ class ChainEnv:
 
         # initial reset of all three blocks, tq_pvfind on tq_pfc's vertex link
         dut.vtx_sel.value = VTX_FROM_PVFIND
+        dut.vtx_stages.value = self.stages
         for signals in self.links + [(dut.s_vtx_tvalid, dut.s_vtx_tdata, dut.s_vtx_tlast)]:
             for signal in signals:
                 signal.value = 0
@@ -336,6 +352,7 @@ class ChainEnv:
                 self._drive_links(cycle)
                 await ReadOnly()
                 self._sample_vertex(cycle)
+                self._sample_link(cycle)
                 if cycle < self.trace.n_cycles:
                     pf.board.check(cycle, pf.streams.sample())
                     self.jm.sample(cycle)
@@ -364,6 +381,7 @@ class ChainEnv:
         self.jm.finish()
         self.check_vertex()
         self.check_pv_bus()
+        self.offsets = self.link_offsets()
         self.failures = self.pf.failures + self.jm.failures + self.failures
 
     def check_vertex(self):
@@ -382,8 +400,22 @@ class ChainEnv:
         for value in set(self.pv_latencies):
             self.expect(value == PV_LATENCY, f"tq_pvfind latency {value}, specified "
                                               f"{PV_LATENCY}")
-            self.expect(value + STAGES <= VTX_LAST, f"vertex word reaches tq_pfc on cycle "
-                                                     f"{value + STAGES} of its event")
+            self.expect(value + self.stages <= VTX_LAST, f"vertex word reaches tq_pfc on "
+                                                          f"cycle {value + self.stages} of its "
+                                                          f"event")
+
+    def link_offsets(self):
+        """Cycle of each word on tq_pfc's vertex link after the input header of its BX."""
+        out = {}
+        for cycle, word in sorted(self.link_words.items()):
+            bx = pf_words.decode_vertex(word)["bx"]
+            heads = [h for h, value in self.headers.items()
+                     if h < cycle <= h + 2 * FRAME and value == bx]
+            if not heads:
+                self.fail(f"word on tq_pfc's vertex link on cycle {cycle} matches no header's BX")
+                continue
+            out[cycle] = cycle - max(heads)
+        return out
 
     def event_of_word(self, cycle, word):
         """Header cycle of the newest event whose BX the word carries."""

@@ -13,8 +13,9 @@ ROOT = HERE.parents[1]
 sys.path.insert(0, str(HERE))
 
 import chainenv  # noqa: E402
-from chainenv import (FRAME, JM_LATENCY, PF_LATENCY, PV_LATENCY, STAGES,  # noqa: E402
-                      VTX_FROM_PORT, ChainEnv, chain_events, jetmet_slots, unchanged_events)
+from chainenv import (DEPTH, FRAME, JM_LATENCY, PF_LATENCY, PV_LATENCY, STAGES,  # noqa: E402
+                      VTX_FROM_PORT, VTX_LAST, ChainEnv, chain_events, jetmet_slots,
+                      unchanged_events)
 
 import drivers  # noqa: E402
 import topenv  # noqa: E402
@@ -49,13 +50,16 @@ def vertex_headers(env):
 
 def check_latencies(env):
     figures = env.block_latencies()
+    offsets = sorted(set(env.offsets.values()))
+    env.expect(offsets == [PV_LATENCY + env.stages],
+               f"words on tq_pfc's vertex link on cycles {offsets} of their events, "
+               f"{PV_LATENCY + env.stages} expected through {env.stages} stages")
     wanted = {"tq_pvfind": [PV_LATENCY], "tq_pfc": [PF_LATENCY], "tq_jetmet": [JM_LATENCY]}
     for block, values in figures.items():
         env.expect(values == wanted[block], f"{block} latencies {values}, specified "
                                             f"{wanted[block]}")
     env.log.info("latency in cycles: tq_pvfind %s (vertex on tq_pfc's cycle %s), tq_pfc %s, "
-                 "tq_jetmet %s", figures["tq_pvfind"],
-                 [v + STAGES for v in figures["tq_pvfind"]], figures["tq_pfc"],
+                 "tq_jetmet %s", figures["tq_pvfind"], offsets, figures["tq_pfc"],
                  figures["tq_jetmet"])
 
 
@@ -95,11 +99,10 @@ def hold_pvfind(dut):
 # =============================================================================
 # Tests
 # =============================================================================
-@cocotb.test()
-async def test_chain_events(dut):
-    """Generator events through all three blocks, each vertex far from the previous one."""
-    events = chain_events(3101, 12, spacing=3 * Z0_WIN, full=(7,))
-    env = ChainEnv(dut, events, orbit_len=6, gaps_seed=3102)
+async def spaced_events(dut, seed, stages):
+    """Spaced events through all three blocks, each word checked against its own event."""
+    events = chain_events(seed, 12, spacing=3 * Z0_WIN, full=(7,))
+    env = ChainEnv(dut, events, orbit_len=6, gaps_seed=seed + 1, stages=stages)
 
     # the stimulus must show a word applied to the wrong event
     unchanged = [n for n in unchanged_events(env) if 0 < n < len(events)]
@@ -114,6 +117,29 @@ async def test_chain_events(dut):
     checked = vertex_headers(env)
     env.expect(checked == len(events), f"{checked} tq_pfc headers of {len(events)} events")
     check_latencies(env)
+    return env
+
+
+@cocotb.test()
+async def test_chain_events(dut):
+    """Generator events through all three blocks, each vertex far from the previous one."""
+    env = await spaced_events(dut, 3101, STAGES)
+    env.conclude()
+
+
+@cocotb.test()
+async def test_vertex_last_cycle(dut):
+    """Nine stages, so every word reaches tq_pfc on cycle 72, the last of its window."""
+    env = await spaced_events(dut, 3401, DEPTH)
+    offsets = env.offsets
+    env.expect(len(offsets) == len(env.trace.event_cycles),
+               f"{len(offsets)} words on tq_pfc's vertex link for "
+               f"{len(env.trace.event_cycles)} events")
+    env.expect(set(offsets.values()) == {VTX_LAST},
+               f"words on tq_pfc's vertex link on cycles {sorted(set(offsets.values()))} of "
+               f"their events, the window ends on {VTX_LAST}")
+    dut._log.info("tq_pfc's vertex link: %d words, cycle %s after the input header",
+                  len(offsets), sorted(set(offsets.values())))
     env.conclude()
 
 
@@ -271,5 +297,6 @@ if __name__ == "__main__":
     sources += sorted(str(path) for path in (ROOT / "dv" / "sva").glob("*.sv"))
     sources.append(str(HERE / "tq_chain.v"))
     os.environ["TQ_CHAIN_STAGES"] = str(STAGES)
+    os.environ["TQ_CHAIN_DEPTH"] = str(DEPTH)
     tqrun.run_bench("chain", "tq_chain", sources, "tb_chain", HERE,
-                    parameters={"VTX_STAGES": STAGES})
+                    parameters={"VTX_DEPTH": DEPTH})

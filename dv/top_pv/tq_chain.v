@@ -6,7 +6,7 @@
 `include "tq_pv_defs.vh"
 
 module tq_chain #(
-    parameter VTX_STAGES = 4
+    parameter VTX_DEPTH = 9
 ) (
     input wire clk,
     input wire pv_aresetn,
@@ -52,6 +52,7 @@ module tq_chain #(
 
     // vertex link source, 0 for tq_pvfind through the stages, 1 for s_vtx
     input wire        vtx_sel,
+    input wire [ 3:0] vtx_stages,
     input wire        s_vtx_tvalid,
     input wire [63:0] s_vtx_tdata,
     input wire        s_vtx_tlast,
@@ -60,6 +61,11 @@ module tq_chain #(
     output wire        m_vtx_tvalid,
     output wire [63:0] m_vtx_tdata,
     output wire        m_vtx_tlast,
+
+    // vertex link of tq_pfc
+    output wire        pf_vtx_tvalid,
+    output wire [63:0] pf_vtx_tdata,
+    output wire        pf_vtx_tlast,
 
     // candidate streams between tq_pfc and tq_jetmet
     output wire        m_pf0_tvalid,
@@ -119,26 +125,27 @@ module tq_chain #(
 );
 
   // vertex link stages
-  reg     [VTX_STAGES-1:0] vtx_valid_reg;
-  reg     [VTX_STAGES-1:0] vtx_last_reg;
-  reg     [          63:0] vtx_data_reg  [0:VTX_STAGES-1];
-  wire                     pf_vtx_tvalid;
-  wire    [          63:0] pf_vtx_tdata;
-  wire                     pf_vtx_tlast;
-  integer                  stage;
+  reg     [VTX_DEPTH-1:0] vtx_valid_reg;
+  reg     [VTX_DEPTH-1:0] vtx_last_reg;
+  reg     [         63:0] vtx_data_reg  [0:VTX_DEPTH-1];
+  reg                     tap_valid;
+  reg     [         63:0] tap_data;
+  reg                     tap_last;
+  integer                 stage;
+  integer                 tap;
 
   always @(posedge clk) begin
     if (!pv_aresetn) begin
-      vtx_valid_reg <= {VTX_STAGES{1'b0}};
-      vtx_last_reg  <= {VTX_STAGES{1'b0}};
-      for (stage = 0; stage < VTX_STAGES; stage = stage + 1) begin
+      vtx_valid_reg <= {VTX_DEPTH{1'b0}};
+      vtx_last_reg  <= {VTX_DEPTH{1'b0}};
+      for (stage = 0; stage < VTX_DEPTH; stage = stage + 1) begin
         vtx_data_reg[stage] <= 64'd0;
       end
     end else begin
       vtx_valid_reg[0] <= m_vtx_tvalid;
       vtx_last_reg[0]  <= m_vtx_tlast;
       vtx_data_reg[0]  <= m_vtx_tdata;
-      for (stage = 1; stage < VTX_STAGES; stage = stage + 1) begin
+      for (stage = 1; stage < VTX_DEPTH; stage = stage + 1) begin
         vtx_valid_reg[stage] <= vtx_valid_reg[stage-1];
         vtx_last_reg[stage]  <= vtx_last_reg[stage-1];
         vtx_data_reg[stage]  <= vtx_data_reg[stage-1];
@@ -146,10 +153,29 @@ module tq_chain #(
     end
   end
 
+  // tap after vtx_stages stages, idle beyond the last one
+  always @(*) begin
+    tap_valid = 1'b0;
+    tap_data  = 64'd0;
+    tap_last  = 1'b0;
+    if (vtx_stages == 4'd0) begin
+      tap_valid = m_vtx_tvalid;
+      tap_data  = m_vtx_tdata;
+      tap_last  = m_vtx_tlast;
+    end
+    for (tap = 0; tap < VTX_DEPTH; tap = tap + 1) begin
+      if ({28'd0, vtx_stages} == tap + 1) begin
+        tap_valid = vtx_valid_reg[tap];
+        tap_data  = vtx_data_reg[tap];
+        tap_last  = vtx_last_reg[tap];
+      end
+    end
+  end
+
   // vertex link of tq_pfc
-  assign pf_vtx_tvalid = vtx_sel ? s_vtx_tvalid : vtx_valid_reg[VTX_STAGES-1];
-  assign pf_vtx_tdata  = vtx_sel ? s_vtx_tdata  : vtx_data_reg[VTX_STAGES-1];
-  assign pf_vtx_tlast  = vtx_sel ? s_vtx_tlast  : vtx_last_reg[VTX_STAGES-1];
+  assign pf_vtx_tvalid = vtx_sel ? s_vtx_tvalid : tap_valid;
+  assign pf_vtx_tdata  = vtx_sel ? s_vtx_tdata : tap_data;
+  assign pf_vtx_tlast  = vtx_sel ? s_vtx_tlast : tap_last;
 
   tq_pvfind u_pvfind (
       .clk          (clk),
