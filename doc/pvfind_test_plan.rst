@@ -149,13 +149,18 @@ byte strobes
 
 tb_chain runs tq_pvfind, tq_pfc and tq_jetmet on the same track links, with
 tq_pfc's streams driving tq_jetmet (dv/top_pv/tq_chain.v). The vertex link
-of tq_pfc is selected by the harness input vtx_sel, which each test sets
-before reset. With vtx_sel low, m_vtx drives the vertex link through four
-register stages. Every output of the three blocks is then compared on every
-cycle with the three models in series, and every APB read with the model of
-its block. With vtx_sel high, the testbench drives the vertex link itself,
-and tq_pvfind is held in reset with m_vtx tvalid and pready checked low on
-every cycle. The tests are listed below.
+of tq_pfc is selected by the harness inputs vtx_sel and vtx_stages, which
+each test sets before reset. With vtx_sel low, m_vtx drives the vertex link
+through a chain of nine register stages, tapped after the number of stages
+given by vtx_stages. Every test uses four stages unless its row says
+otherwise, and the models place the word on tq_pfc's vertex link after the
+same number of stages. Every output of the three blocks is then compared on
+every cycle with the three models in series, and every APB read with the
+model of its block. The testbench also records each word on tq_pfc's vertex
+link and the cycle after the input header of its BX on which it arrives. With
+vtx_sel high, the testbench drives the vertex link itself, and tq_pvfind is
+held in reset with m_vtx tvalid and pready checked low on every cycle. The
+tests are listed below.
 
 ===================================  ==========================================  ==========================================
 Feature                              Test                                        Checks
@@ -170,6 +175,12 @@ Vertex word used by its own event    tb_chain.test_chain_events                 
 Latency through the chain            tb_chain.test_chain_events,                 L_V of 63 with the word on tq_pfc's
                                      tb_chain.test_pfc_reset_alone,              cycle 67, L of 133 and L_J of 150
                                      tb_chain.test_vertex_efficiency
+Vertex word on the last cycle of     tb_chain.test_vertex_last_cycle             Nine stages and the checks of
+tq_pfc's window                                                                  test_chain_events on 12 other spaced
+                                                                                 events. Every word is seen on tq_pfc's
+                                                                                 vertex link on cycle 72 after its input
+                                                                                 header, and each tq_pfc header has
+                                                                                 VTX_MISS clear and its own event's Z0
 tq_pfc reset alone and realigned     tb_chain.test_pfc_reset_alone               tq_pfc aresetn alone mid-orbit, an ID
                                                                                  read on the first cycle after it,
                                                                                  realignment on the next orbit start,

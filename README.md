@@ -318,7 +318,7 @@ before tq_jetmet's control took tq_pfc's shared modules.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | Latency L_V, input header to vertex word | Constant, at most 68 cycles | 63 cycles for every event of every full-size top-level test, 64 at the layout size (32 bins), each equal to the LATENCY register of its build | `make test` |
-| Chain latency | Word on tq_pfc's vertex link by cycle 72 | 67 cycles through four register stages, tq_pfc 133 and tq_jetmet 150 behind it, every output of the three blocks equal to the three models in series | `make test` (`tb_chain`) |
+| Chain latency | Word on tq_pfc's vertex link by cycle 72 | Word seen on tq_pfc's vertex link on cycle 67 through four register stages, and on cycle 72 through nine with every event's word used and VTX_MISS clear. tq_pfc 133 and tq_jetmet 150 behind it, every output of the three blocks equal to the three models in series | `make test` (`tb_chain`) |
 | Fixed latency, formal | Proved | Scheduler: every aligned header followed by the copy and peak strobes at their offsets with the event's tag, none otherwise, unbounded (k-induction) | `make formal` |
 | Histogram total at the copy | Proved at a small bin count | 4 bins, unbounded (k-induction): each cycle's lane weights spread over the bins without loss, every fill and search bin equal to a reference that adds every matching lane across the copy and restart, and the search total equal to the reference total. The running-total form is a bound assertion in simulation | `make formal`, `make test` |
 | Throughput | One event every 48 cycles with all three links at 47 beats, none dropped | 20 back-to-back full events, 20 words | `make test` |
@@ -416,9 +416,6 @@ tq_pvfind:
   Verilator returns as zero, the value of the product's edge branch, so no
   simulation can tell the two apart. Verilator -Wall refuses the mutant
   source (SELRANGE).
-- The chained test puts four register stages between m_vtx and tq_pfc's
-  vertex link. Nine stages, which would put the word on tq_pfc's cycle 72,
-  were not run.
 - Counter saturation at 2^32 - 1 is tested on the shared status counter
   alone, not at the top level.
 - The three register files (tq_ctrl_regs, tq_jm_ctrl_regs and
