@@ -322,7 +322,7 @@ before tq_jetmet's control took tq_pfc's shared modules.
 | Fixed latency, formal | Proved | Scheduler: every aligned header followed by the copy and peak strobes at their offsets with the event's tag, none otherwise, unbounded (k-induction) | `make formal` |
 | Histogram total at the copy | Proved at a small bin count | 4 bins, unbounded (k-induction): each cycle's lane weights spread over the bins without loss, every fill and search bin equal to a reference that adds every matching lane across the copy and restart, and the search total equal to the reference total. The running-total form is a bound assertion in simulation | `make formal`, `make test` |
 | Throughput | One event every 48 cycles with all three links at 47 beats, none dropped | 20 back-to-back full events, 20 words | `make test` |
-| Vertex word bit-match | Equal to the bit-accurate model, z0 equal to the double-precision value | Every m_vtx cycle of the 26 full-size, 6 layout-size and 3 chained top-level tests equal; z0 equal to the rounded double-precision mean on 3,200 random windows of the model test and on every word of the peak bench | `make test` |
+| Vertex word bit-match | Equal to the bit-accurate model, z0 equal to the double-precision value | Every m_vtx cycle of the 26 full-size, 6 layout-size and 4 chained top-level tests equal (the fifth chained case holds tq_pvfind in reset); z0 equal to the rounded double-precision mean on 3,200 random windows of the model test and on every word of the peak bench | `make test` |
 | Vertex found within 20 LSB of the true primary vertex | Reported, no target | Full size: 40 of 40 pile-up events and 20 of 20 full events, none without a word; chain: 30 of 30. Layout size (32 bins of 32 LSB): 31 of 40 and 11 of 20 | `make test` |
 | Line coverage | 90% | 100.0% (341 of 341), and all 41 cover points of tq_pvfind_cover hit | `make coverage` |
 | Branch coverage | 90% | 100.0% (834 of 834) | `make coverage` |
