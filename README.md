@@ -234,38 +234,36 @@ runs at both sets, and `make gates` at the reduced set. Sign-off is every
 net routed, no router DRC violation, and no negative setup or hold slack at
 the WC and BC corners, with minimum and maximum delays on every port.
 
-The port delays of every layout now follow one rule for all units of the
-three blocks (`syn/constraint.sdc` and `syn/port_delays.tcl`). A port faces
-a flip-flop of a neighbour on the same clock tree, so after the tree is
-built each timing repair refers the ports' launch and capture edges to the
-mean insertion delay of the design's own registers, measured on its tree,
-and keeps the 625 ps maximum and 50 ps minimum budgets beyond that edge.
-The clock, its uncertainty and the budgets are unchanged, and no path has an
-exception. The table below was measured under the earlier rule, which took
-the port edges from the ideal clock, and has not yet been rerun under the
-current one, except for the tq_regbuf row.
+The port delays of every layout follow one rule for all units of the three
+blocks (`syn/constraint.sdc` and `syn/port_delays.tcl`). A port faces a
+flip-flop of a neighbour on the same clock tree, so after the tree is built
+each timing repair refers the ports' launch and capture edges to the mean
+insertion delay of the design's own registers, measured on its tree, and
+keeps the 625 ps maximum and 50 ps minimum budgets beyond that edge. The
+clock, its uncertainty and the budgets are unchanged, and no path has an
+exception. An earlier rule took the port edges from the ideal clock. The
+table below gives each unit's latest layout and the rule it ran under.
 
-| Unit | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
-|---|---|---|---|---|---|---|---|
-| tq_ctrl, earlier rule | 22,972 | 2,865.4 | +969.8 / +1429.3 | +87.5 / +16.4 | 0 | 0 of 22,076 | Met |
-| tq_ingress, earlier rule | 22,194 | 2,856.1 | +1104.4 / +1852.0 | +73.8 / +15.1 | 0 | 0 of 21,266 | Met |
-| tq_vtxassoc, earlier rule | 8,687 | 849.9 | +1270.9 / +1930.4 | +94.9 / +20.4 | 0 | 0 of 8,544 | Met |
-| tq_outsort, earlier rule | 19,788 | 2,391.5 | +1310.6 / +1932.6 | +87.3 / +14.5 | 0 | 0 of 19,423 | Met |
-| tq_link, earlier rule | 39,777 | 4,592.1 | +1300.0 / +1956.9 | +82.6 / +13.1 | 0 | 0 of 39,178 | Met |
-| tq_regbuf, current rule | 25,362 before placement (reduced set) | | | Repaired to +20.0 at the clock tree and after global routing, not yet signed off | | | Detailed routing not finished |
-| tq_puppi, small set, earlier rule | 39,596 | 4,706.0 | +1429.2 / +1960.6 | +81.0 / +14.6 | 0 | 0 of 38,831 | Met |
+| Unit | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|---|
+| tq_ctrl | Earlier | 22,972 | 2,865.4 | +969.8 / +1429.3 | +87.5 / +16.4 | 0 | 0 of 22,076 | Met |
+| tq_ingress | Earlier | 22,194 | 2,856.1 | +1104.4 / +1852.0 | +73.8 / +15.1 | 0 | 0 of 21,266 | Met |
+| tq_regbuf | Current | 25,362 before placement | | | | | | Two runs stopped in detailed routing, no sign-off figures |
+| tq_link | Earlier | 39,777 | 4,592.1 | +1300.0 / +1956.9 | +82.6 / +13.1 | 0 | 0 of 39,178 | Met |
+| tq_vtxassoc | Current | 5,488 | 616.6 | +1321.6 / +1891.2 | +43.4 / +10.2 | 0 | 0 of 5,345 | Met |
+| tq_puppi, small set | Earlier | 39,596 | 4,706.0 | +1429.2 / +1960.6 | +81.0 / +14.6 | 0 | 0 of 38,831 | Met |
+| tq_outsort | Earlier | 19,788 | 2,391.5 | +1310.6 / +1932.6 | +87.3 / +14.5 | 0 | 0 of 19,423 | Met |
 
-Under the current rule the tq_regbuf run at the reduced set measured an
-insertion delay of 245.1 ps (registers from 180.6 to 324.0 ps) after the
-clock tree. Hold repair there started from -33.2 ps on 4,724 endpoints,
-against -278 ps under the earlier rule, and converged to the 20 ps repair
-margin with 8,186 buffers (14.7 % of the area). After global routing 62
-endpoints were repaired with 61 buffers. Detailed routing had brought the
-router's violations down to 240 in its third pass when the run was stopped,
-so the unit has no sign-off figures yet.
-
-| Unit | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
-|---|---|---|---|---|---|---|---|
+Both tq_regbuf runs under the current rule were at the reduced set. They
+measured an insertion delay of 245.1 ps (registers from 180.6 to 324.0 ps)
+after the clock tree, where hold repair started from -33.2 ps on 4,724
+endpoints (-278 ps under the earlier rule) and converged to the 20 ps
+repair margin with 8,186 buffers, 14.7 % of the area. The first run reached
+the third pass of detailed routing with 240 violations and the second the
+second pass with 7,078. Each was stopped, the first by the end of the time
+available and the second because detailed routing of tq_regbuf and of
+tq_pvfind together held 23.4 GB of the machine's 24 GB. The unit needs a
+layout run with no other layout beside it.
 
 ### tq_jetmet
 
@@ -300,18 +298,18 @@ Layout (`make pnr BLOCK=tq_jetmet UNIT=...`) is run unit by unit at the
 layout sizes, 2 ranks per region and 4 jets per event (`TQ_SIZE=reduced` in
 `syn/tq_jetmet/config.mk`), the sizes of the layout-size top-level test
 (`tb_jm_reduced`) and of `make gates BLOCK=tq_jetmet`. The whole block is
-79,539 cells there, and tq_jm_cone 34,530 before placement. Sign-off is
-that of tq_pfc. The figures below were measured under the earlier port rule
-and have not been rerun under the current one. tq_jm_ctrl was laid out
-before tq_jetmet's control took tq_pfc's shared modules.
+79,539 cells there, and tq_jm_cone 34,530 before placement. Sign-off and
+port rule are those of tq_pfc. tq_jm_ctrl's current-rule layout is of its
+current RTL, on the shared control modules. The earlier-rule rows are of
+earlier RTL.
 
-| Unit | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
-|---|---|---|---|---|---|---|---|
-| tq_jm_ctrl | 7,785 | 959.4 | +1296.5 / +1592.9 | +79.9 / +17.8 | 0 | 0 of 7,574 | Met |
-| tq_jm_ingress | 6,351 | 702.4 | +1846.9 / +2179.1 | +68.5 / +16.9 | 0 | 0 of 6,256 | Met |
-| tq_jm_cone | 44,089 | 4,912.4 | +1205.6 / +1523.7 | +86.9 / +15.7 | 0 | 0 of 42,947 | Met |
-| tq_jm_met | 38,606 | 4,789.3 | +1472.6 / +2135.3 | +84.7 / +15.6 | 0 | 0 of 36,977 | Met |
-| tq_jm_outsort | 6,899 | 761.3 | +1875.8 / +2195.7 | +71.1 / +18.7 | 0 | 0 of 6,901 | Met |
+| Unit | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|---|
+| tq_jm_ctrl | Current | 6,994 | 898.3 | +1405.2 / +1631.6 | +41.7 / +12.9 | 0 | 0 of 6,786 | Met |
+| tq_jm_ingress | Current | 4,989 | 603.1 | +1874.4 / +2132.2 | +31.5 / +6.5 | 0 | 0 of 4,894 | Met |
+| tq_jm_cone | Earlier | 44,089 | 4,912.4 | +1205.6 / +1523.7 | +86.9 / +15.7 | 0 | 0 of 42,947 | Met |
+| tq_jm_met | Earlier | 38,606 | 4,789.3 | +1472.6 / +2135.3 | +84.7 / +15.6 | 0 | 0 of 36,977 | Met |
+| tq_jm_outsort | Earlier | 6,899 | 761.3 | +1875.8 / +2195.7 | +71.1 / +18.7 | 0 | 0 of 6,901 | Met |
 
 ### tq_pvfind
 
@@ -344,12 +342,23 @@ the epoch select of tq_pv_peak fanned out to the 256 window sums.
 Layout (`make pnr BLOCK=tq_pvfind`) is of the whole block at 32 bins of 32
 z0 LSB (`TQ_SIZE=reduced` in `syn/tq_pvfind/config.mk`), the size of the
 layout-size top-level test (`tb_pv_reduced`) and of `make gates
-BLOCK=tq_pvfind`, 39,312 cells before placement, under the current port
-rule. One run was made and did not finish in the time available. After the
-clock tree it measured an insertion delay of 262.7 ps (registers from 196.6
-to 334.6 ps) and repaired 2,307 hold endpoints with 4,221 buffers, and after
-global routing 35 endpoints with 35 buffers. It was in detailed routing when
-it was stopped, so the block has no sign-off figures yet.
+BLOCK=tq_pvfind`, 39,312 cells before placement, under tq_pfc's sign-off
+and port rule. The run below missed hold at BC by 9.9 ps, and every other
+sign-off check was met.
+
+| Block | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|---|
+| tq_pvfind, 32 bins | Current | 43,512 | 5,701.7 | +1220.0 / +1700.9 | +54.2 / -9.9 | 0 | 0 of 41,704 | Hold at BC missed |
+
+The clock tree measured an insertion delay of 262.7 ps (registers from
+196.6 to 334.6 ps), and hold repair there fixed 2,307 endpoints with 4,221
+buffers. After global routing the port delays were referred to 219.5 ps
+(registers from 159.1 to 286.2 ps) and 35 endpoints were repaired with 35
+buffers, each to the 20 ps margin. The failing path after detailed routing
+runs from the output register of m_vtx_tdata[3], clocked 135.4 ps after the
+edge, through a hold buffer and the output buffer to the port, and arrives
+at 209.6 ps against the 219.5 ps the port's minimum delay requires. An
+earlier run under the same rule was stopped in detailed routing.
 
 ## Known issues
 
@@ -361,10 +370,11 @@ tq_pfc:
   8,464 buffers, -45.3 ps at the small set at the flow's buffer cap),
   because the 50 ps minimum input delay was taken from the ideal clock edge
   while the unit's flip-flops are clocked after the tree's insertion delay.
-  Under the current rule, which refers the port delays to the tree, the
-  tq_regbuf run repaired hold to its margin before routing but did not
-  finish detailed routing, and the other units of the three blocks have not
-  been rerun. tq_puppi is laid out at the small set only.
+  Under the current rule, which refers the port delays to the tree,
+  tq_regbuf repaired hold to its margin before routing in two runs, and both
+  were stopped in detailed routing before sign-off. Of the other units only
+  tq_vtxassoc has been laid out under the current rule (met). tq_puppi is
+  laid out at the small set only.
 - Timing of the full-size block is from synthesis only, before placement,
   with the resets untimed. The units laid out at the layout capacities time
   the resets after buffering.
@@ -381,6 +391,9 @@ tq_pfc:
 
 tq_jetmet:
 
+- tq_jm_ctrl and tq_jm_ingress are laid out under the current port rule
+  (both met). tq_jm_cone, tq_jm_met and tq_jm_outsort were last laid out
+  under the earlier rule, on earlier RTL of tq_jetmet.
 - The layout sizes keep 2 of the 18 ranks per region, so the laid-out cone
   engines hold 12 candidates where the full size holds 108.
 - The block is 341,950 cells at full size. Each cone engine is about 137,000
@@ -400,6 +413,13 @@ tq_jetmet:
 
 tq_pvfind:
 
+- `make pnr BLOCK=tq_pvfind` misses hold at BC by 9.9 ps on the output
+  port m_vtx_tdata[3], after two runs under the current rule (the first was
+  stopped in detailed routing). Hold was repaired to the 20 ps margin before
+  detailed routing. After routing, the output register's clock arrives at
+  135.4 ps, 23.7 ps before the earliest register of the tree at global
+  routing. Every other sign-off check is met. A larger hold repair margin, or
+  a hold repair after detailed routing, was not tried.
 - The block is 256,094 cells at full size against the plan's 140,000 to
   180,000, most of it in tq_pv_peak (172,619), whose window sums, maximum
   tree and the three 256-way bin fetches are all flip-flop and mux logic. At
@@ -431,14 +451,14 @@ tq_pvfind:
 ## Release status of tq_pfc
 
 tq_pfc's VERSION register reads 1.0, but release 1.0 is not claimed,
-because `make pnr` has not passed for every unit: tq_regbuf has no
-signed-off layout, and the units laid out under the earlier port rule have
-not been rerun under the current one.
+because `make pnr` has not passed for every unit. tq_regbuf has no
+signed-off layout, and tq_ctrl, tq_ingress, tq_link, tq_puppi and
+tq_outsort have not been rerun under the current port rule.
 
 Run on the current RTL: `make lint elab test formal mutants coverage` (all
-of CI, on the three blocks), and `make synth` and `make gates` of tq_pvfind.
-The synthesis, gate-level and layout figures of tq_pfc and tq_jetmet are
-from earlier RTL. tq_pfc's logic is unchanged since (its control modules
-took parameters whose defaults keep the same logic). tq_jetmet's control
-now uses the shared modules, and `make synth` and `make gates` were not
-rerun for it. Gate-level simulation with delays was not run.
+of CI, on the three blocks), `make synth` and `make gates` of tq_jetmet and
+tq_pvfind, and `make pnr` of tq_vtxassoc, tq_jm_ctrl, tq_jm_ingress and
+tq_pvfind. The synthesis and gate-level figures of tq_pfc and the other
+layout figures are from earlier RTL. tq_pfc's logic is unchanged since (its
+control modules took parameters whose defaults keep the same logic).
+Gate-level simulation with delays was not run.
