@@ -180,12 +180,12 @@ part of it.
 `.ci/run` from a fresh clone with an empty HOME, under `/usr/bin/time -v`,
 took 14.9 minutes of wall time on an 8-core machine and 108.9 minutes of
 CPU time (6,128.9 s user and 402.2 s system), with no layout running. In
-wall time by target: lint 30.9 s, elab 25.0 s, test 14.3 min, formal
+wall time by target: lint 31.0 s, elab 25.0 s, test 14.3 min, formal
 4.0 min, mutants 11.5 min and coverage 1.6 s, the last reporting from the
 data that make test left. The benches took 76.7 of the 108.9 CPU-minutes
 (make test prints each bench's CPU time), tb_chain 970.9 s and tb_top
-929.5 s the largest. A run on the same machine one commit before the
-chained bench gained its nine-stage case took 89.5 CPU-minutes and 11.9
+929.5 s the largest. An earlier run on the same machine, before the
+chained bench gained its nine-stage case, took 89.5 CPU-minutes and 11.9
 minutes of wall time, with tb_top at 709.9 s, so the figures vary by about
 a fifth from run to run. On a two-core machine the same work needs at
 least about 55 minutes of wall time. That was not measured.
