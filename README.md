@@ -312,7 +312,7 @@ earlier RTL.
 | tq_jm_ingress | Current | 4,989 | 603.1 | +1874.4 / +2132.2 | +31.5 / +6.5 | 0 | 0 of 4,894 | Met |
 | tq_jm_cone | Earlier | 44,089 | 4,912.4 | +1205.6 / +1523.7 | +86.9 / +15.7 | 0 | 0 of 42,947 | Met |
 | tq_jm_met | Earlier | 38,606 | 4,789.3 | +1472.6 / +2135.3 | +84.7 / +15.6 | 0 | 0 of 36,977 | Met |
-| tq_jm_outsort | Earlier | 6,899 | 761.3 | +1875.8 / +2195.7 | +71.1 / +18.7 | 0 | 0 of 6,901 | Met |
+| tq_jm_outsort | Current | 4,751 | 604.7 | +1811.6 / +2095.0 | +33.5 / +9.1 | 0 | 0 of 4,753 | Met |
 
 ### tq_pvfind
 
@@ -394,8 +394,8 @@ tq_pfc:
 
 tq_jetmet:
 
-- tq_jm_ctrl and tq_jm_ingress are laid out under the current port rule
-  (both met). tq_jm_cone, tq_jm_met and tq_jm_outsort were last laid out
+- tq_jm_ctrl, tq_jm_ingress and tq_jm_outsort are laid out under the
+  current port rule (all met). tq_jm_cone and tq_jm_met were last laid out
   under the earlier rule, on earlier RTL of tq_jetmet.
 - The layout sizes keep 2 of the 18 ranks per region, so the laid-out cone
   engines hold 12 candidates where the full size holds 108.
@@ -460,8 +460,8 @@ tq_outsort have not been rerun under the current port rule.
 
 Run on the current RTL: `make lint elab test formal mutants coverage` (all
 of CI, on the three blocks), `make synth` and `make gates` of tq_jetmet and
-tq_pvfind, and `make pnr` of tq_vtxassoc, tq_jm_ctrl, tq_jm_ingress and
-tq_pvfind. The synthesis and gate-level figures of tq_pfc and the other
+tq_pvfind, and `make pnr` of tq_vtxassoc, tq_jm_ctrl, tq_jm_ingress,
+tq_jm_outsort and tq_pvfind. The synthesis and gate-level figures of tq_pfc and the other
 layout figures are from earlier RTL. tq_pfc's logic is unchanged since (its
 control modules took parameters whose defaults keep the same logic).
 Gate-level simulation with delays was not run.
