@@ -255,7 +255,7 @@ table below gives each unit's latest layout and the rule it ran under.
 | tq_link | Earlier | 39,777 | 4,592.1 | +1300.0 / +1956.9 | +82.6 / +13.1 | 0 | 0 of 39,178 | Met |
 | tq_vtxassoc | Current | 5,488 | 616.6 | +1321.6 / +1891.2 | +43.4 / +10.2 | 0 | 0 of 5,345 | Met |
 | tq_puppi, small set | Earlier | 39,596 | 4,706.0 | +1429.2 / +1960.6 | +81.0 / +14.6 | 0 | 0 of 38,831 | Met |
-| tq_outsort | Earlier | 19,788 | 2,391.5 | +1310.6 / +1932.6 | +87.3 / +14.5 | 0 | 0 of 19,423 | Met |
+| tq_outsort | Current | 15,445 | 2,074.7 | +1376.7 / +1872.9 | +38.9 / +0.4 | 0 | 0 of 15,080 | Met |
 
 Both tq_regbuf runs under the current rule were at the reduced set. They
 measured an insertion delay of 245.1 ps (registers from 180.6 to 324.0 ps)
@@ -375,9 +375,10 @@ tq_pfc:
   while the unit's flip-flops are clocked after the tree's insertion delay.
   Under the current rule, which refers the port delays to the tree,
   tq_regbuf repaired hold to its margin before routing in two runs, and both
-  were stopped in detailed routing before sign-off. Of the other units only
-  tq_vtxassoc has been laid out under the current rule (met). tq_puppi is
-  laid out at the small set only.
+  were stopped in detailed routing before sign-off. Of the other units
+  tq_vtxassoc and tq_outsort have been laid out under the current rule
+  (both met), and tq_ctrl, tq_ingress, tq_link and tq_puppi have not.
+  tq_puppi is laid out at the small set only.
 - Timing of the full-size block is from synthesis only, before placement,
   with the resets untimed. The units laid out at the layout capacities time
   the resets after buffering.
@@ -455,13 +456,13 @@ tq_pvfind:
 
 tq_pfc's VERSION register reads 1.0, but release 1.0 is not claimed,
 because `make pnr` has not passed for every unit. tq_regbuf has no
-signed-off layout, and tq_ctrl, tq_ingress, tq_link, tq_puppi and
-tq_outsort have not been rerun under the current port rule.
+signed-off layout, and tq_ctrl, tq_ingress, tq_link and tq_puppi have
+not been rerun under the current port rule.
 
 Run on the current RTL: `make lint elab test formal mutants coverage` (all
 of CI, on the three blocks), `make synth` and `make gates` of tq_jetmet and
-tq_pvfind, and `make pnr` of tq_vtxassoc, tq_jm_ctrl, tq_jm_ingress,
-tq_jm_outsort and tq_pvfind. The synthesis and gate-level figures of tq_pfc and the other
+tq_pvfind, and `make pnr` of tq_vtxassoc, tq_outsort, tq_jm_ctrl,
+tq_jm_ingress, tq_jm_outsort and tq_pvfind. The synthesis and gate-level figures of tq_pfc and the other
 layout figures are from earlier RTL. tq_pfc's logic is unchanged since (its
 control modules took parameters whose defaults keep the same logic).
 Gate-level simulation with delays was not run.
