@@ -462,7 +462,8 @@ not been rerun under the current port rule.
 Run on the current RTL: `make lint elab test formal mutants coverage` (all
 of CI, on the three blocks), `make synth` and `make gates` of tq_jetmet and
 tq_pvfind, and `make pnr` of tq_vtxassoc, tq_outsort, tq_jm_ctrl,
-tq_jm_ingress, tq_jm_outsort and tq_pvfind. The synthesis and gate-level figures of tq_pfc and the other
-layout figures are from earlier RTL. tq_pfc's logic is unchanged since (its
-control modules took parameters whose defaults keep the same logic).
-Gate-level simulation with delays was not run.
+tq_jm_ingress, tq_jm_outsort and tq_pvfind. The synthesis and gate-level
+figures of tq_pfc and the other layout figures are from earlier RTL.
+tq_pfc's logic is unchanged since (its control modules took parameters
+whose defaults keep the same logic). Gate-level simulation with delays was
+not run.
