@@ -46,13 +46,6 @@ RESET_CYCLES = jmenv.RESET_CYCLES
 APB_CYCLES = 3
 
 
-def windows(pairs):
-    cycles = set()
-    for first, last in pairs:
-        cycles.update(range(first, last + 1))
-    return cycles
-
-
 # =============================================================================
 # Stimulus
 # =============================================================================
@@ -305,8 +298,8 @@ class ChainEnv:
         self.links = [tuple(getattr(dut, f"{prefix}_{name}")
                             for name in ("tvalid", "tdata", "tlast", "tuser"))
                       for prefix in LINKS]
-        self.pf_areset = windows(self.trace.resets)
-        self.pf_preset = windows(getattr(self.trace, "presets", []))
+        self.pf_areset = topenv.windows(self.trace.resets)
+        self.pf_preset = topenv.windows(getattr(self.trace, "presets", []))
         masters = {block: jmenv.apb_master(dut, PREFIX[block]) for block in BLOCKS}
         pins = {block: jmenv.ApbPins(dut, PREFIX[block], getattr(dut, f"{PREFIX[block]}presetn"))
                 for block in BLOCKS}

@@ -72,8 +72,8 @@ async def beside_pfc(dut, trace, failures):
     The resets of tq_jetmet are written after the same clock edges as
     tq_pfc's, so the two blocks see one reset net.
     """
-    areset = chainenv.windows(trace.resets)
-    preset = chainenv.windows(getattr(trace, "presets", []))
+    areset = topenv.windows(trace.resets)
+    preset = topenv.windows(getattr(trace, "presets", []))
     for _ in range(drivers.RESET_CYCLES):
         await RisingEdge(dut.clk)
     resets = (0, 0)
