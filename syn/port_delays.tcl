@@ -19,7 +19,7 @@ proc tq_data_inputs {} {
   return [delete_from_list [all_inputs] [get_ports clk]]
 }
 
-proc tq_port_delays { latency } {
+proc tq_port_delays { latency {output_hold_guard 0} } {
   set inputs  [tq_data_inputs]
   set outputs [all_outputs]
 
@@ -29,7 +29,7 @@ proc tq_port_delays { latency } {
 
   # capture one insertion delay after the ideal edge
   set_output_delay -clock clk -max [expr {$::tq_port_max - $latency}] $outputs
-  set_output_delay -clock clk -min [expr {$::tq_port_min - $latency}] $outputs
+  set_output_delay -clock clk -min [expr {$::tq_port_min - $latency - $output_hold_guard}] $outputs
 }
 
 # -----------------------------------------------------------------------------

@@ -8,6 +8,13 @@
 # and that cap is lifted here.
 source [file join [file dirname [info script]] port_delays.tcl]
 
+# The extracted tree after detailed routing is faster than its estimate at
+# global routing, by up to 30 ps in the layouts run, while the output ports
+# keep the edge measured before routing. Hold repair therefore sees every
+# output port 30 ps tighter than sign-off does, and the rule's own delays are
+# set again before the step writes its constraints.
+set ::tq_output_hold_guard 30
+
 if { [llength [info procs tq_flow_repair_timing_helper]] == 0 } {
   rename repair_timing_helper tq_flow_repair_timing_helper
 }
@@ -15,6 +22,7 @@ proc repair_timing_helper { args } {
   lassign [tq_tree_latency] latency earliest latest
   puts [format "Port delays referred to the clock tree: insertion delay %.1f ps\
     (registers %.1f to %.1f ps)" $latency $earliest $latest]
-  tq_port_delays $latency
+  tq_port_delays $latency $::tq_output_hold_guard
   tq_flow_repair_timing_helper {*}$args -max_buffer_percent 100
+  tq_port_delays $latency
 }
