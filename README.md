@@ -187,7 +187,9 @@ data that make test left. The benches took 76.7 of the 108.9 CPU-minutes
 929.5 s the largest. An earlier run on the same machine, before the
 chained bench gained its nine-stage case, took 89.5 CPU-minutes and 11.9
 minutes of wall time, with tb_top at 709.9 s, so the figures vary by about
-a fifth from run to run. On a two-core machine the same work needs at
+a fifth from run to run. A third run, on the RTL and tests of the first,
+with two layouts running beside it, took 27.9 minutes of wall time and
+120.0 CPU-minutes. On a two-core machine the same work needs at
 least about 55 minutes of wall time. That was not measured.
 
 The figures below were measured on the current RTL by the make target named
@@ -244,29 +246,37 @@ each timing repair refers the ports' launch and capture edges to the mean
 insertion delay of the design's own registers, measured on its tree, and
 keeps the 625 ps maximum and 50 ps minimum budgets beyond that edge. The
 clock, its uncertainty and the budgets are unchanged, and no path has an
-exception. An earlier rule took the port edges from the ideal clock. The
-table below gives each unit's latest layout and the rule it ran under.
+exception. An earlier rule took the port edges from the ideal clock.
+
+Hold repair (`syn/repair_limit.tcl`) treats every output port 30 ps more
+strictly than sign-off does, because the extracted tree after detailed
+routing is up to 30 ps faster than its estimate at global routing, while
+the ports keep the edge measured there. Without this guard tq_ctrl,
+tq_regbuf and tq_pvfind each missed hold at BC on an output port by 0.8 to
+12.6 ps. Sign-off checks the rule's own delays. The table below gives each
+unit's latest layout, the rule it ran under, and whether its hold repair
+had the output guard.
 
 | Unit | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|
-| tq_ctrl | Earlier | 22,972 | 2,865.4 | +969.8 / +1429.3 | +87.5 / +16.4 | 0 | 0 of 22,076 | Met |
+| tq_ctrl | Current, no guard | 21,134 | 2,731.4 | +886.2 / +1549.6 | +40.6 / -0.8 | 0 | 0 of 20,238 | Hold at BC missed |
 | tq_ingress | Earlier | 22,194 | 2,856.1 | +1104.4 / +1852.0 | +73.8 / +15.1 | 0 | 0 of 21,266 | Met |
-| tq_regbuf | Current | 25,362 before placement | | | | | | Two runs stopped in detailed routing, no sign-off figures |
+| tq_regbuf | Current, no guard | 35,845 | 4,673.3 | +1410.7 / +1833.4 | +45.4 / -12.6 | 0 | 0 of 36,274 | Hold at BC missed |
 | tq_link | Earlier | 39,777 | 4,592.1 | +1300.0 / +1956.9 | +82.6 / +13.1 | 0 | 0 of 39,178 | Met |
-| tq_vtxassoc | Current | 5,488 | 616.6 | +1321.6 / +1891.2 | +43.4 / +10.2 | 0 | 0 of 5,345 | Met |
+| tq_vtxassoc | Current, no guard | 5,488 | 616.6 | +1321.6 / +1891.2 | +43.4 / +10.2 | 0 | 0 of 5,345 | Met |
 | tq_puppi, small set | Earlier | 39,596 | 4,706.0 | +1429.2 / +1960.6 | +81.0 / +14.6 | 0 | 0 of 38,831 | Met |
-| tq_outsort | Current | 15,445 | 2,074.7 | +1376.7 / +1872.9 | +38.9 / +0.4 | 0 | 0 of 15,080 | Met |
+| tq_outsort | Current, no guard | 15,445 | 2,074.7 | +1376.7 / +1872.9 | +38.9 / +0.4 | 0 | 0 of 15,080 | Met |
 
-Both tq_regbuf runs under the current rule were at the reduced set. They
-measured an insertion delay of 245.1 ps (registers from 180.6 to 324.0 ps)
-after the clock tree, where hold repair started from -33.2 ps on 4,724
-endpoints (-278 ps under the earlier rule) and converged to the 20 ps
-repair margin with 8,186 buffers, 14.7 % of the area. The first run reached
-the third pass of detailed routing with 240 violations and the second the
-second pass with 7,078. Each was stopped, the first by the end of the time
-available and the second because detailed routing of tq_regbuf and of
-tq_pvfind together held 23.4 GB of the machine's 24 GB. The unit needs a
-layout run with no other layout beside it.
+tq_regbuf's third run under the current rule, at the reduced set, was the
+first to reach sign-off. The tree measured an insertion delay of 245.1 ps
+(registers from 180.6 to 324.0 ps), where hold repair started from
+-33.2 ps on 4,724 endpoints and converged to the 20 ps margin with 8,186
+buffers. After global routing the ports were referred to 202.3 ps
+(registers from 146.2 ps). After detailed routing the register of output
+rb_had[49] was clocked at 122.6 ps, and its data reached the port at
+189.7 ps against the 202.3 ps the minimum delay requires. tq_ctrl missed in
+the same way on output cfg_bank0[118], by 0.8 ps. Two earlier tq_regbuf
+runs under this rule were stopped in detailed routing.
 
 ### tq_jetmet
 
@@ -308,11 +318,11 @@ earlier RTL.
 
 | Unit | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|
-| tq_jm_ctrl | Current | 6,994 | 898.3 | +1405.2 / +1631.6 | +41.7 / +12.9 | 0 | 0 of 6,786 | Met |
-| tq_jm_ingress | Current | 4,989 | 603.1 | +1874.4 / +2132.2 | +31.5 / +6.5 | 0 | 0 of 4,894 | Met |
+| tq_jm_ctrl | Current, no guard | 6,994 | 898.3 | +1405.2 / +1631.6 | +41.7 / +12.9 | 0 | 0 of 6,786 | Met |
+| tq_jm_ingress | Current, no guard | 4,989 | 603.1 | +1874.4 / +2132.2 | +31.5 / +6.5 | 0 | 0 of 4,894 | Met |
 | tq_jm_cone | Earlier | 44,089 | 4,912.4 | +1205.6 / +1523.7 | +86.9 / +15.7 | 0 | 0 of 42,947 | Met |
 | tq_jm_met | Earlier | 38,606 | 4,789.3 | +1472.6 / +2135.3 | +84.7 / +15.6 | 0 | 0 of 36,977 | Met |
-| tq_jm_outsort | Current | 4,751 | 604.7 | +1811.6 / +2095.0 | +33.5 / +9.1 | 0 | 0 of 4,753 | Met |
+| tq_jm_outsort | Current, no guard | 4,751 | 604.7 | +1811.6 / +2095.0 | +33.5 / +9.1 | 0 | 0 of 4,753 | Met |
 
 ### tq_pvfind
 
@@ -351,7 +361,7 @@ sign-off check was met.
 
 | Block | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|
-| tq_pvfind, 32 bins | Current | 43,512 | 5,701.7 | +1220.0 / +1700.9 | +54.2 / -9.9 | 0 | 0 of 41,704 | Hold at BC missed |
+| tq_pvfind, 32 bins | Current, no guard | 43,512 | 5,701.7 | +1220.0 / +1700.9 | +54.2 / -9.9 | 0 | 0 of 41,704 | Hold at BC missed |
 
 The clock tree measured an insertion delay of 262.7 ps (registers from
 196.6 to 334.6 ps), and hold repair there fixed 2,307 endpoints with 4,221
@@ -369,16 +379,14 @@ tq_pfc:
 
 - `make pnr` has not passed for every unit, so the block has no complete
   layout. Under the earlier port rule every unit but tq_regbuf met sign-off,
-  and tq_regbuf missed hold in three runs (-226 ps at the reduced set after
-  8,464 buffers, -45.3 ps at the small set at the flow's buffer cap),
-  because the 50 ps minimum input delay was taken from the ideal clock edge
-  while the unit's flip-flops are clocked after the tree's insertion delay.
-  Under the current rule, which refers the port delays to the tree,
-  tq_regbuf repaired hold to its margin before routing in two runs, and both
-  were stopped in detailed routing before sign-off. Of the other units
-  tq_vtxassoc and tq_outsort have been laid out under the current rule
-  (both met), and tq_ctrl, tq_ingress, tq_link and tq_puppi have not.
-  tq_puppi is laid out at the small set only.
+  and tq_regbuf missed hold in three runs, because the 50 ps minimum input
+  delay was taken from the ideal clock edge while the unit's flip-flops are
+  clocked after the tree's insertion delay. Under the current rule,
+  tq_vtxassoc and tq_outsort met sign-off, and tq_ctrl and tq_regbuf each
+  missed hold at BC on an output port (by 0.8 and 12.6 ps) before hold
+  repair gained its output guard. tq_ingress, tq_link and tq_puppi have not
+  been laid out under the current rule. tq_puppi is laid out at the small
+  set only.
 - Timing of the full-size block is from synthesis only, before placement,
   with the resets untimed. The units laid out at the layout capacities time
   the resets after buffering.
@@ -422,8 +430,8 @@ tq_pvfind:
   stopped in detailed routing). Hold was repaired to the 20 ps margin before
   detailed routing. After routing, the output register's clock arrives at
   135.4 ps, 23.7 ps before the earliest register of the tree at global
-  routing. Every other sign-off check is met. A larger hold repair margin, or
-  a hold repair after detailed routing, was not tried.
+  routing. Every other sign-off check is met. The block has not been laid
+  out since the flow gained the 30 ps output guard of hold repair.
 - The block is 256,094 cells at full size against the plan's 140,000 to
   180,000, most of it in tq_pv_peak (172,619), whose window sums, maximum
   tree and the three 256-way bin fetches are all flip-flop and mux logic. At
@@ -455,15 +463,13 @@ tq_pvfind:
 ## Release status of tq_pfc
 
 tq_pfc's VERSION register reads 1.0, but release 1.0 is not claimed,
-because `make pnr` has not passed for every unit. tq_regbuf has no
-signed-off layout, and tq_ctrl, tq_ingress, tq_link and tq_puppi have
-not been rerun under the current port rule.
+because `make pnr` has not passed for every unit. tq_ctrl and tq_regbuf
+missed hold at BC under the current port rule, and tq_ingress, tq_link and
+tq_puppi have not been laid out under it.
 
 Run on the current RTL: `make lint elab test formal mutants coverage` (all
-of CI, on the three blocks), `make synth` and `make gates` of tq_jetmet and
-tq_pvfind, and `make pnr` of tq_vtxassoc, tq_outsort, tq_jm_ctrl,
-tq_jm_ingress, tq_jm_outsort and tq_pvfind. The synthesis and gate-level
-figures of tq_pfc and the other layout figures are from earlier RTL.
-tq_pfc's logic is unchanged since (its control modules took parameters
-whose defaults keep the same logic). Gate-level simulation with delays was
+of CI, on the three blocks), `make synth` and `make gates` of each block,
+and `make pnr` of tq_ctrl, tq_regbuf, tq_vtxassoc, tq_outsort, tq_jm_ctrl,
+tq_jm_ingress, tq_jm_outsort and tq_pvfind. The layout figures of the
+other units are from earlier RTL. Gate-level simulation with delays was
 not run.
