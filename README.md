@@ -260,7 +260,7 @@ had the output guard.
 | Unit | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|
 | tq_ctrl | Current, no guard | 21,134 | 2,731.4 | +886.2 / +1549.6 | +40.6 / -0.8 | 0 | 0 of 20,238 | Hold at BC missed |
-| tq_ingress | Earlier | 22,194 | 2,856.1 | +1104.4 / +1852.0 | +73.8 / +15.1 | 0 | 0 of 21,266 | Met |
+| tq_ingress | Current, guarded | 23,394 | 2,943.4 | +1207.0 / +1807.4 | +36.4 / +9.5 | 0 | 0 of 22,466 | Met |
 | tq_regbuf | Current, no guard | 35,845 | 4,673.3 | +1410.7 / +1833.4 | +45.4 / -12.6 | 0 | 0 of 36,274 | Hold at BC missed |
 | tq_link | Earlier | 39,777 | 4,592.1 | +1300.0 / +1956.9 | +82.6 / +13.1 | 0 | 0 of 39,178 | Met |
 | tq_vtxassoc | Current, no guard | 5,488 | 616.6 | +1321.6 / +1891.2 | +43.4 / +10.2 | 0 | 0 of 5,345 | Met |
@@ -384,8 +384,8 @@ tq_pfc:
   clocked after the tree's insertion delay. Under the current rule,
   tq_vtxassoc and tq_outsort met sign-off, and tq_ctrl and tq_regbuf each
   missed hold at BC on an output port (by 0.8 and 12.6 ps) before hold
-  repair gained its output guard. tq_ingress, tq_link and tq_puppi have not
-  been laid out under the current rule. tq_puppi is laid out at the small
+  repair gained its output guard. With the guard tq_ingress met sign-off.
+  tq_link and tq_puppi have not been laid out under the current rule. tq_puppi is laid out at the small
   set only.
 - Timing of the full-size block is from synthesis only, before placement,
   with the resets untimed. The units laid out at the layout capacities time
@@ -464,12 +464,12 @@ tq_pvfind:
 
 tq_pfc's VERSION register reads 1.0, but release 1.0 is not claimed,
 because `make pnr` has not passed for every unit. tq_ctrl and tq_regbuf
-missed hold at BC under the current port rule, and tq_ingress, tq_link and
-tq_puppi have not been laid out under it.
+missed hold at BC under the current port rule before hold repair gained
+its output guard, and tq_link and tq_puppi have not been laid out under it.
 
 Run on the current RTL: `make lint elab test formal mutants coverage` (all
 of CI, on the three blocks), `make synth` and `make gates` of each block,
-and `make pnr` of tq_ctrl, tq_regbuf, tq_vtxassoc, tq_outsort, tq_jm_ctrl,
-tq_jm_ingress, tq_jm_outsort and tq_pvfind. The layout figures of the
+and `make pnr` of tq_ctrl, tq_ingress, tq_regbuf, tq_vtxassoc, tq_outsort,
+tq_jm_ctrl, tq_jm_ingress, tq_jm_outsort and tq_pvfind. The layout figures of the
 other units are from earlier RTL. Gate-level simulation with delays was
 not run.
