@@ -156,7 +156,7 @@ def options(code):
             at = start + match.start(1)
             found.append(("arith", code[:at] + {"+": "-", "-": "+"}[match.group(1)] + code[at + 1:]))
 
-        for match in re.finditer(r"(?<![\w`'.$])([A-Za-z_]\w*)\[([^\[\]:`]+)\]", text):
+        for match in re.finditer(r"(?<![\w`'.$])([A-Za-z_]\w*)\[([^\[\]:`]+)\](?!\s*\.)", text):
             if depth[match.start()] or match.group(1) in ("begin", "end"):
                 continue
             at = start + match.start()
