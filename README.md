@@ -337,7 +337,7 @@ earlier RTL.
 | Vertex found within 20 LSB of the true primary vertex | Reported, no target | Full size: 40 of 40 pile-up events and 20 of 20 full events, none without a word; chain: 30 of 30. Layout size (32 bins of 32 LSB): 31 of 40 and 11 of 20 | `make test` |
 | Line coverage | 90% | 100.0% (341 of 341), and all 41 cover points of tq_pvfind_cover hit | `make coverage` |
 | Branch coverage | 90% | 100.0% (834 of 834) | `make coverage` |
-| Mutants | Caught, at most two waived | 23 rows in three draws, each committed before its first run (12 over the four units, 8 over tq_pv_hist and tq_pv_peak's submodules, 3 more over the submodules the second draw missed): 19 caught, 3 retired as sources that do not build (m65, m67, m71), 1 waived (m54, an out-of-range select that reads as zero in two-state simulation and that lint refuses) | `make mutants` |
+| Mutants | Caught, at most two waived | 24 rows in four draws, each committed before its first run (12 over the four units, 8 over tq_pv_hist and tq_pv_peak's submodules, 3 more over the submodules the second draw missed, 1 more in tq_pv_peak_max): 20 caught, 3 retired as sources that do not build (m65, m67, m71), 1 waived (m54, an out-of-range select that reads as zero in two-state simulation and that lint refuses) | `make mutants` |
 | Gate level, layout size | One top-level test, reset from X | 39,312-cell netlist in Icarus: m_vtx, pready and pslverr known on all 164 cycles after reset, an aligning header and an ID read on the first cycle after it, 7 events with 414 m_vtx cycles equal to the model, latency 64 | `make gates BLOCK=tq_pvfind` |
 
 Synthesis at full size (`make synth BLOCK=tq_pvfind`), ASAP7 slow corner at
@@ -455,10 +455,9 @@ tq_pvfind:
   frame modules stay per block, because their counter lists, register maps
   and alignment rules differ. The status counter, configuration banks and
   strobe are shared.
-- tq_pv_peak_max has no mutant that runs. Its only row (m71) and two of the
-  four rows in tq_pv_peak_div (m65, m67) replace the index of a generate
-  block, which gives a source that does not build, so the maximum tree's
-  tie-break is graded by the peak bench's directed cases alone.
+- Two of the four rows in tq_pv_peak_div (m65, m67) change the condition
+  of a generate block that later steps refer to by name, so neither
+  builds and the divider's step structure has no running mutant.
 
 ## Release status of tq_pfc
 
