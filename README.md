@@ -187,12 +187,12 @@ data that make test left. The benches took 76.7 of the 108.9 CPU-minutes
 929.5 s the largest. An earlier run on the same machine, before the
 chained bench gained its nine-stage case, took 89.5 CPU-minutes and 11.9
 minutes of wall time, with tb_top at 709.9 s, so the figures vary by about
-a fifth from run to run. Two later runs, with two layouts running beside
-them, took 27.9 and 34.2 minutes of wall time and 120.0 and 135.4
+a fifth from run to run. Two later runs, with two layouts sharing the
+cores, took 27.9 and 34.2 minutes of wall time and 120.0 and 135.4
 CPU-minutes, the first on the RTL and tests of the run above and the
-second after mutant m73 was added (7,709.0 s user and 417.8 s system). Both
-shared the eight cores with the layouts. On a two-core machine the same work needs at least about 55
-minutes of wall time. That was not measured.
+second after mutant m73 was added (7,709.0 s user and 417.8 s system). On
+a two-core machine the same work needs at least about 55 minutes of wall
+time. That was not measured.
 
 The figures below were measured on the current RTL by the make target named
 in each row, unless a row says otherwise.
