@@ -261,7 +261,7 @@ had the output guard.
 
 | Unit | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|
-| tq_ctrl | Current, no guard | 21,134 | 2,731.4 | +886.2 / +1549.6 | +40.6 / -0.8 | 0 | 0 of 20,238 | Hold at BC missed |
+| tq_ctrl | Current, guarded | 23,288 | 2,888.4 | +896.4 / +1545.6 | +42.9 / +16.7 | 0 | 0 of 22,392 | Met |
 | tq_ingress | Current, guarded | 23,394 | 2,943.4 | +1207.0 / +1807.4 | +36.4 / +9.5 | 0 | 0 of 22,466 | Met |
 | tq_regbuf | Current, no guard | 35,845 | 4,673.3 | +1410.7 / +1833.4 | +45.4 / -12.6 | 0 | 0 of 36,274 | Hold at BC missed |
 | tq_link | Earlier | 39,777 | 4,592.1 | +1300.0 / +1956.9 | +82.6 / +13.1 | 0 | 0 of 39,178 | Met |
@@ -276,9 +276,11 @@ first to reach sign-off. The tree measured an insertion delay of 245.1 ps
 buffers. After global routing the ports were referred to 202.3 ps
 (registers from 146.2 ps). After detailed routing the register of output
 rb_had[49] was clocked at 122.6 ps, and its data reached the port at
-189.7 ps against the 202.3 ps the minimum delay requires. tq_ctrl missed in
-the same way on output cfg_bank0[118], by 0.8 ps. Two earlier tq_regbuf
-runs under this rule were stopped in detailed routing.
+189.7 ps against the 202.3 ps the minimum delay requires. Two earlier
+tq_regbuf runs under this rule were stopped in detailed routing. tq_ctrl's
+first run under the rule missed in the same way on output cfg_bank0[118],
+by 0.8 ps (21,134 cells, hold +40.6 / -0.8 ps), and its second, with the
+guard, met sign-off.
 
 ### tq_jetmet
 
@@ -386,7 +388,8 @@ tq_pfc:
   clocked after the tree's insertion delay. Under the current rule,
   tq_vtxassoc and tq_outsort met sign-off, and tq_ctrl and tq_regbuf each
   missed hold at BC on an output port (by 0.8 and 12.6 ps) before hold
-  repair gained its output guard. With the guard tq_ingress met sign-off.
+  repair gained its output guard. With the guard tq_ctrl and tq_ingress
+  met sign-off.
   tq_link and tq_puppi have not been laid out under the current rule. tq_puppi is laid out at the small
   set only.
 - Timing of the full-size block is from synthesis only, before placement,
@@ -464,9 +467,9 @@ tq_pvfind:
 ## Release status of tq_pfc
 
 tq_pfc's VERSION register reads 1.0, but release 1.0 is not claimed,
-because `make pnr` has not passed for every unit. tq_ctrl and tq_regbuf
-missed hold at BC under the current port rule before hold repair gained
-its output guard, and tq_link and tq_puppi have not been laid out under it.
+because `make pnr` has not passed for every unit. tq_regbuf missed hold
+at BC under the current port rule before hold repair gained its output
+guard, and tq_link and tq_puppi have not been laid out under the rule.
 
 Run on the current RTL: `make lint elab test formal mutants coverage` (all
 of CI, on the three blocks), `make synth` and `make gates` of each block,
