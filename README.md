@@ -263,24 +263,24 @@ had the output guard.
 |---|---|---|---|---|---|---|---|---|
 | tq_ctrl | Current, guarded | 23,288 | 2,888.4 | +896.4 / +1545.6 | +42.9 / +16.7 | 0 | 0 of 22,392 | Met |
 | tq_ingress | Current, guarded | 23,394 | 2,943.4 | +1207.0 / +1807.4 | +36.4 / +9.5 | 0 | 0 of 22,466 | Met |
-| tq_regbuf | Current, no guard | 35,845 | 4,673.3 | +1410.7 / +1833.4 | +45.4 / -12.6 | 0 | 0 of 36,274 | Hold at BC missed |
+| tq_regbuf | Current, guarded | 36,687 | 4,734.7 | +1415.4 / +1827.1 | +44.3 / +16.5 | 0 | 0 of 37,116 | Met |
 | tq_link | Earlier | 39,777 | 4,592.1 | +1300.0 / +1956.9 | +82.6 / +13.1 | 0 | 0 of 39,178 | Met |
 | tq_vtxassoc | Current, no guard | 5,488 | 616.6 | +1321.6 / +1891.2 | +43.4 / +10.2 | 0 | 0 of 5,345 | Met |
 | tq_puppi, small set | Earlier | 39,596 | 4,706.0 | +1429.2 / +1960.6 | +81.0 / +14.6 | 0 | 0 of 38,831 | Met |
 | tq_outsort | Current, no guard | 15,445 | 2,074.7 | +1376.7 / +1872.9 | +38.9 / +0.4 | 0 | 0 of 15,080 | Met |
 
-tq_regbuf's third run under the current rule, at the reduced set, was the
-first to reach sign-off. The tree measured an insertion delay of 245.1 ps
-(registers from 180.6 to 324.0 ps), where hold repair started from
--33.2 ps on 4,724 endpoints and converged to the 20 ps margin with 8,186
-buffers. After global routing the ports were referred to 202.3 ps
-(registers from 146.2 ps). After detailed routing the register of output
-rb_had[49] was clocked at 122.6 ps, and its data reached the port at
-189.7 ps against the 202.3 ps the minimum delay requires. Two earlier
-tq_regbuf runs under this rule were stopped in detailed routing. tq_ctrl's
-first run under the rule missed in the same way on output cfg_bank0[118],
-by 0.8 ps (21,134 cells, hold +40.6 / -0.8 ps), and its second, with the
-guard, met sign-off.
+tq_regbuf's third run under the current rule, at the reduced set and
+without the guard, was the first to reach sign-off (35,845 cells, hold
++45.4 / -12.6 ps). Its tree measured an insertion delay of 245.1 ps
+(registers from 180.6 to 324.0 ps), and after global routing the ports
+were referred to 202.3 ps (registers from 146.2 ps). After detailed routing
+the register of output rb_had[49] was clocked at 122.6 ps, and its data
+reached the port at 189.7 ps against the 202.3 ps the minimum delay
+requires. tq_ctrl's first run missed in the same way on output
+cfg_bank0[118], by 0.8 ps (21,134 cells, hold +40.6 / -0.8 ps). With the
+guard both met sign-off. tq_regbuf's hold repair at the tree then fixed
+4,770 endpoints with 9,036 buffers (8,186 without the guard). Two earlier
+tq_regbuf runs under the rule were stopped in detailed routing.
 
 ### tq_jetmet
 
@@ -381,17 +381,16 @@ earlier run under the same rule was stopped in detailed routing.
 
 tq_pfc:
 
-- `make pnr` has not passed for every unit, so the block has no complete
-  layout. Under the earlier port rule every unit but tq_regbuf met sign-off,
-  and tq_regbuf missed hold in three runs, because the 50 ps minimum input
-  delay was taken from the ideal clock edge while the unit's flip-flops are
-  clocked after the tree's insertion delay. Under the current rule,
-  tq_vtxassoc and tq_outsort met sign-off, and tq_ctrl and tq_regbuf each
-  missed hold at BC on an output port (by 0.8 and 12.6 ps) before hold
-  repair gained its output guard. With the guard tq_ctrl and tq_ingress
-  met sign-off.
-  tq_link and tq_puppi have not been laid out under the current rule. tq_puppi is laid out at the small
-  set only.
+- `make pnr` has not passed for every unit under the current port rule, so
+  the block has no complete layout under it. tq_link and tq_puppi were last
+  laid out under the earlier rule (both met), and tq_puppi at the small set
+  only. The other five units meet sign-off under the current rule, tq_ctrl,
+  tq_ingress and tq_regbuf with the output guard of hold repair. Without
+  the guard tq_ctrl and tq_regbuf missed hold at BC on an output port, by
+  0.8 and 12.6 ps. Under the earlier rule tq_regbuf missed hold in three
+  runs, because the 50 ps minimum input delay was taken from the ideal clock
+  edge while the unit's flip-flops are clocked after the tree's insertion
+  delay.
 - Timing of the full-size block is from synthesis only, before placement,
   with the resets untimed. The units laid out at the layout capacities time
   the resets after buffering.
@@ -467,13 +466,13 @@ tq_pvfind:
 ## Release status of tq_pfc
 
 tq_pfc's VERSION register reads 1.0, but release 1.0 is not claimed,
-because `make pnr` has not passed for every unit. tq_regbuf missed hold
-at BC under the current port rule before hold repair gained its output
-guard, and tq_link and tq_puppi have not been laid out under the rule.
+because `make pnr` has not passed for every unit under the current port
+rule. tq_link and tq_puppi have not been laid out under it. The other five
+units meet sign-off under it.
 
 Run on the current RTL: `make lint elab test formal mutants coverage` (all
 of CI, on the three blocks), `make synth` and `make gates` of each block,
 and `make pnr` of tq_ctrl, tq_ingress, tq_regbuf, tq_vtxassoc, tq_outsort,
-tq_jm_ctrl, tq_jm_ingress, tq_jm_outsort and tq_pvfind. The layout figures of the
-other units are from earlier RTL. Gate-level simulation with delays was
-not run.
+tq_jm_ctrl, tq_jm_ingress, tq_jm_outsort and tq_pvfind. The layout figures
+of the other units are from earlier RTL. Gate-level simulation with delays
+was not run.
