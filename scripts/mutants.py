@@ -389,6 +389,11 @@ def run_one(row, number):
         status = run_case(row, work, env, case)
         if status != "SURVIVED":
             break
+
+    # A killed row's build is removed, about 150 MB each, and its logs and
+    # source copy stay. Any other outcome keeps the build to be looked at.
+    if status == "killed":
+        shutil.rmtree(work / "sim", ignore_errors=True)
     return status
 
 

@@ -120,6 +120,11 @@ def run_bench(name, toplevel, sources, test_module, test_dir, seed=1,
         always=False,
         timescale=("1ns", "1ps"),
     )
+    # The precompiled headers are nine tenths of a build folder, about 340 MB
+    # for a large model, and serve only its compile. Without them a run of
+    # every bench and mutant holds a few GB of disk at once instead of 13.
+    for header in build_dir.glob("*.gch"):
+        header.unlink()
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
