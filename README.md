@@ -341,7 +341,7 @@ earlier RTL.
 | Vertex found within 20 LSB of the true primary vertex | Reported, no target | Full size: 40 of 40 pile-up events and 20 of 20 full events, none without a word; chain: 30 of 30. Layout size (32 bins of 32 LSB): 31 of 40 and 11 of 20 | `make test` |
 | Line coverage | 90% | 100.0% (341 of 341), and all 41 cover points of tq_pvfind_cover hit | `make coverage` |
 | Branch coverage | 90% | 100.0% (834 of 834) | `make coverage` |
-| Mutants | Caught, at most two waived | 24 rows in four draws, each committed before its first run (12 over the four units, 8 over tq_pv_hist and tq_pv_peak's submodules, 3 more over the submodules the second draw missed, 1 more in tq_pv_peak_max): 20 caught, 3 retired as sources that do not build (m65, m67, m71), 1 waived (m54, an out-of-range select that reads as zero in two-state simulation and that lint refuses) | `make mutants` |
+| Mutants | Caught, at most two waived | 25 rows in five draws, each committed before its first run (12 over the four units, 8 over tq_pv_hist and tq_pv_peak's submodules, 3 more over the submodules the second draw missed, 1 more in tq_pv_peak_max, 1 more in tq_pv_peak_div): 21 caught, 3 retired as sources that do not build (m65, m67, m71), 1 waived (m54, an out-of-range select that reads as zero in two-state simulation and that lint refuses) | `make mutants` |
 | Gate level, layout size | One top-level test, reset from X | 39,312-cell netlist in Icarus: m_vtx, pready and pslverr known on all 164 cycles after reset, an aligning header and an ID read on the first cycle after it, 7 events with 414 m_vtx cycles equal to the model, latency 64 | `make gates BLOCK=tq_pvfind` |
 
 Synthesis at full size (`make synth BLOCK=tq_pvfind`), ASAP7 slow corner at
@@ -459,9 +459,12 @@ tq_pvfind:
   frame modules stay per block, because their counter lists, register maps
   and alignment rules differ. The status counter, configuration banks and
   strobe are shared.
-- Two of the four rows in tq_pv_peak_div (m65, m67) change the condition
+- Two of the five rows in tq_pv_peak_div (m65, m67) change the condition
   of a generate block that later steps refer to by name, so neither
-  builds and the divider's step structure has no running mutant.
+  builds. The divider has three running rows: m74 (the remainder shifted
+  by two), killed by tb_pv_peak's quotient_edges, and m66 and m68 (the
+  subtrahend and the remainder select), killed by its edge_bins. No
+  running row changes which steps hold a register.
 
 ## Release status of tq_pfc
 
