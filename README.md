@@ -264,9 +264,9 @@ had the output guard.
 | tq_ctrl | Current, guarded | 23,288 | 2,888.4 | +896.4 / +1545.6 | +42.9 / +16.7 | 0 | 0 of 22,392 | Met |
 | tq_ingress | Current, guarded | 23,394 | 2,943.4 | +1207.0 / +1807.4 | +36.4 / +9.5 | 0 | 0 of 22,466 | Met |
 | tq_regbuf | Current, guarded | 36,687 | 4,734.7 | +1415.4 / +1827.1 | +44.3 / +16.5 | 0 | 0 of 37,116 | Met |
-| tq_link | Earlier | 39,777 | 4,592.1 | +1300.0 / +1956.9 | +82.6 / +13.1 | 0 | 0 of 39,178 | Met |
+| tq_link | Current, guarded | 34,952 | 4,240.4 | +1447.7 / +1930.0 | +36.8 / +14.8 | 0 | 0 of 34,353 | Met |
 | tq_vtxassoc | Current, no guard | 5,488 | 616.6 | +1321.6 / +1891.2 | +43.4 / +10.2 | 0 | 0 of 5,345 | Met |
-| tq_puppi, small set | Earlier | 39,596 | 4,706.0 | +1429.2 / +1960.6 | +81.0 / +14.6 | 0 | 0 of 38,831 | Met |
+| tq_puppi, small set | Current, guarded | 34,839 | 4,359.2 | +1644.1 / +1999.4 | +40.9 / +14.2 | 0 | 0 of 34,074 | Met |
 | tq_outsort | Current, no guard | 15,445 | 2,074.7 | +1376.7 / +1872.9 | +38.9 / +0.4 | 0 | 0 of 15,080 | Met |
 
 tq_regbuf's third run under the current rule, at the reduced set and
@@ -281,6 +281,11 @@ cfg_bank0[118], by 0.8 ps (21,134 cells, hold +40.6 / -0.8 ps). With the
 guard both met sign-off. tq_regbuf's hold repair at the tree then fixed
 4,770 endpoints with 9,036 buffers (8,186 without the guard). Two earlier
 tq_regbuf runs under the rule were stopped in detailed routing.
+
+tq_link and tq_puppi met sign-off on their first complete runs under the
+current rule, both with the guard. Hold repair at the tree fixed 2,876 and
+3,811 endpoints with 5,408 and 8,561 buffers, and after global routing 50
+and 84 endpoints with 52 and 86 buffers.
 
 ### tq_jetmet
 
@@ -381,16 +386,19 @@ earlier run under the same rule was stopped in detailed routing.
 
 tq_pfc:
 
-- `make pnr` has not passed for every unit under the current port rule, so
-  the block has no complete layout under it. tq_link and tq_puppi were last
-  laid out under the earlier rule (both met), and tq_puppi at the small set
-  only. The other five units meet sign-off under the current rule, tq_ctrl,
-  tq_ingress and tq_regbuf with the output guard of hold repair. Without
-  the guard tq_ctrl and tq_regbuf missed hold at BC on an output port, by
-  0.8 and 12.6 ps. Under the earlier rule tq_regbuf missed hold in three
-  runs, because the 50 ps minimum input delay was taken from the ideal clock
-  edge while the unit's flip-flops are clocked after the tree's insertion
-  delay.
+- Hold at BC on the output ports of tq_ctrl and tq_regbuf is met only with
+  the 30 ps output guard of hold repair. Without it they missed by 0.8 and
+  12.6 ps, so their margin rests on the guard's allowance for a tree that is
+  faster after detailed routing than at the last repair. The 30 ps is set
+  against the 23.6 and 23.7 ps by which the earliest register's clock moved
+  in the missed runs of tq_regbuf and tq_pvfind, a figure from those runs
+  and not a bound. tq_ingress, tq_link and tq_puppi have layouts with the
+  guard only. Under the earlier rule tq_regbuf missed hold in three runs,
+  because the 50 ps minimum input delay was taken from the ideal clock edge
+  while the unit's flip-flops are clocked after the tree's insertion delay.
+- Layout is of each unit alone at the layout capacities, not of the whole
+  block, and of tq_puppi at the small set only (25,206 cells before
+  placement against 52,720 at the reduced set).
 - Timing of the full-size block is from synthesis only, before placement,
   with the resets untimed. The units laid out at the layout capacities time
   the resets after buffering.
@@ -468,14 +476,24 @@ tq_pvfind:
 
 ## Release status of tq_pfc
 
-tq_pfc's VERSION register reads 1.0, but release 1.0 is not claimed,
-because `make pnr` has not passed for every unit under the current port
-rule. tq_link and tq_puppi have not been laid out under it. The other five
-units meet sign-off under it.
+Release 1.0 of tq_pfc is claimed, and its VERSION register reads 1.0. The
+release is the RTL of this tree (`git rev-parse HEAD:rtl` gives
+1c15c2d32d20128780214da3654fb39c0a42f2cb) with the flow files of `syn/`
+(7b4a0d039cdadb17de3b7d1c3e26c86ac07374c5). The checks below were run on
+that RTL.
 
-Run on the current RTL: `make lint elab test formal mutants coverage` (all
-of CI, on the three blocks), `make synth` and `make gates` of each block,
-and `make pnr` of tq_ctrl, tq_ingress, tq_regbuf, tq_vtxassoc, tq_outsort,
-tq_jm_ctrl, tq_jm_ingress, tq_jm_outsort and tq_pvfind. The layout figures
-of the other units are from earlier RTL. Gate-level simulation with delays
-was not run.
+| Check | Result | Make target |
+|---|---|---|
+| Lint, elaboration, tests, proofs, mutants and coverage of the three blocks | Pass | `make lint elab test formal mutants coverage` |
+| Layout of each of the seven units under the current port rule, tq_puppi at the small set and the others at the reduced set | Every unit meets sign-off (tq_pfc's layout table) | `make pnr UNIT=... SIZE=...` |
+| Gate-level test at the reduced set, reset from X | Pass on the 148,362-cell netlist | `make gates` |
+| Full-size synthesis, ASAP7 slow corner at 320 MHz | Worst slack +1579.2 ps before placement | `make synth` |
+
+tq_vtxassoc and tq_outsort were laid out under the same sign-off before
+hold repair gained its output guard, and the other five units with it.
+The known issues of tq_pfc list no missing feature, data corruption or
+hang. Gate-level simulation with delays was not run.
+
+tq_jetmet and tq_pvfind are not part of the release. Their synthesis and
+gate-level tests were run on the current RTL, and their layouts are listed
+in their own tables. tq_pvfind misses hold at BC by 9.9 ps (known issues).
