@@ -321,16 +321,15 @@ layout sizes, 2 ranks per region and 4 jets per event (`TQ_SIZE=reduced` in
 `syn/tq_jetmet/config.mk`), the sizes of the layout-size top-level test
 (`tb_jm_reduced`) and of `make gates BLOCK=tq_jetmet`. The whole block is
 79,539 cells there, and tq_jm_cone 34,530 before placement. Sign-off and
-port rule are those of tq_pfc. tq_jm_ctrl's current-rule layout is of its
-current RTL, on the shared control modules. The earlier-rule rows are of
-earlier RTL.
+port rule are those of tq_pfc. Every row is of the current RTL, tq_jm_ctrl
+on the shared control modules, and every unit meets sign-off.
 
 | Unit | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|
 | tq_jm_ctrl | Current, no guard | 6,994 | 898.3 | +1405.2 / +1631.6 | +41.7 / +12.9 | 0 | 0 of 6,786 | Met |
 | tq_jm_ingress | Current, no guard | 4,989 | 603.1 | +1874.4 / +2132.2 | +31.5 / +6.5 | 0 | 0 of 4,894 | Met |
-| tq_jm_cone | Earlier | 44,089 | 4,912.4 | +1205.6 / +1523.7 | +86.9 / +15.7 | 0 | 0 of 42,947 | Met |
-| tq_jm_met | Earlier | 38,606 | 4,789.3 | +1472.6 / +2135.3 | +84.7 / +15.6 | 0 | 0 of 36,977 | Met |
+| tq_jm_cone | Current, guarded | 38,246 | 4,486.2 | +1231.0 / +1526.2 | +44.5 / +16.3 | 0 | 0 of 37,104 | Met |
+| tq_jm_met | Current, guarded | 37,439 | 4,704.2 | +1473.3 / +2103.2 | +49.4 / +14.8 | 0 | 0 of 35,810 | Met |
 | tq_jm_outsort | Current, no guard | 4,751 | 604.7 | +1811.6 / +2095.0 | +33.5 / +9.1 | 0 | 0 of 4,753 | Met |
 
 ### tq_pvfind
@@ -415,9 +414,6 @@ tq_pfc:
 
 tq_jetmet:
 
-- tq_jm_ctrl, tq_jm_ingress and tq_jm_outsort are laid out under the
-  current port rule (all met). tq_jm_cone and tq_jm_met were last laid out
-  under the earlier rule, on earlier RTL of tq_jetmet.
 - The layout sizes keep 2 of the 18 ranks per region, so the laid-out cone
   engines hold 12 candidates where the full size holds 108.
 - The block is 341,950 cells at full size. Each cone engine is about 137,000
@@ -496,4 +492,6 @@ hang. Gate-level simulation with delays was not run.
 
 tq_jetmet and tq_pvfind are not part of the release. Their synthesis and
 gate-level tests were run on the current RTL, and their layouts are listed
-in their own tables. tq_pvfind misses hold at BC by 9.9 ps (known issues).
+in their own tables. Every unit of tq_jetmet meets sign-off under the
+current port rule, and tq_pvfind misses hold at BC by 9.9 ps (known
+issues).
