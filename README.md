@@ -190,9 +190,18 @@ minutes of wall time, with tb_top at 709.9 s, so the figures vary by about
 a fifth from run to run. Two later runs, with two layouts sharing the
 cores, took 27.9 and 34.2 minutes of wall time and 120.0 and 135.4
 CPU-minutes, the first on the RTL and tests of the run above and the
-second after mutant m73 was added (7,709.0 s user and 417.8 s system). On
-a two-core machine the same work needs at least about 55 minutes of wall
-time. That was not measured.
+second after mutant m73 was added (7,709.0 s user and 417.8 s system). A
+run of the current tree, with mutant m74 and one layout sharing the cores,
+took 22.4 minutes and 93.0 CPU-minutes (5,168.0 s user and 413.9 s
+system). On a two-core machine the same work needs at least about 55
+minutes of wall time. That was not measured.
+
+That run held at most 2.5 GB in its clone (sampled every 20 s) and left
+1.8 GB in `build/`, which `.ci/run` prints at the end with the free disk at
+the start. The benches delete their precompiled headers once the build is
+done, and `make mutants` deletes a killed row's build. Before that a run
+left 13 GB in `build/`, and on a machine with less free disk make test
+stopped with no space left on the device.
 
 The figures below were measured on the current RTL by the make target named
 in each row, unless a row says otherwise.
