@@ -373,22 +373,27 @@ Layout (`make pnr BLOCK=tq_pvfind`) is of the whole block at 32 bins of 32
 z0 LSB (`TQ_SIZE=reduced` in `syn/tq_pvfind/config.mk`), the size of the
 layout-size top-level test (`tb_pv_reduced`) and of `make gates
 BLOCK=tq_pvfind`, 39,312 cells before placement, under tq_pfc's sign-off
-and port rule. The run below missed hold at BC by 9.9 ps, and every other
-sign-off check was met.
+and port rule. The latest run, with the output guard of hold repair, meets
+sign-off. The run before it, without the guard, missed hold at BC by
+9.9 ps and met every other check.
 
 | Block | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|
-| tq_pvfind, 32 bins | Current, no guard | 43,512 | 5,701.7 | +1220.0 / +1700.9 | +54.2 / -9.9 | 0 | 0 of 41,704 | Hold at BC missed |
+| tq_pvfind, 32 bins | Current, guarded | 43,669 | 5,713.2 | +1224.8 / +1675.1 | +54.2 / +13.4 | 0 | 0 of 41,861 | Met |
+| tq_pvfind, 32 bins, run before | Current, no guard | 43,512 | 5,701.7 | +1220.0 / +1700.9 | +54.2 / -9.9 | 0 | 0 of 41,704 | Hold at BC missed |
 
-The clock tree measured an insertion delay of 262.7 ps (registers from
-196.6 to 334.6 ps), and hold repair there fixed 2,307 endpoints with 4,221
-buffers. After global routing the port delays were referred to 219.5 ps
-(registers from 159.1 to 286.2 ps) and 35 endpoints were repaired with 35
-buffers, each to the 20 ps margin. The failing path after detailed routing
-runs from the output register of m_vtx_tdata[3], clocked 135.4 ps after the
-edge, through a hold buffer and the output buffer to the port, and arrives
-at 209.6 ps against the 219.5 ps the port's minimum delay requires. An
-earlier run under the same rule was stopped in detailed routing.
+In the run without the guard the clock tree measured an insertion delay of
+262.7 ps (registers from 196.6 to 334.6 ps), and hold repair there fixed
+2,307 endpoints with 4,221 buffers. After global routing the port delays
+were referred to 219.5 ps (registers from 159.1 to 286.2 ps) and 35
+endpoints were repaired with 35 buffers, each to the 20 ps margin. The
+failing path after detailed routing runs from the output register of
+m_vtx_tdata[3], clocked 135.4 ps after the edge, through a hold buffer and
+the output buffer to the port, and arrives at 209.6 ps against the 219.5 ps
+the port's minimum delay requires. An earlier run under the same rule was
+stopped in detailed routing. With the guard, on the same tree and port
+edges, hold repair fixed 2,326 endpoints with 4,380 buffers at the tree and
+33 with 33 after global routing.
 
 ## Known issues
 
@@ -442,13 +447,11 @@ tq_jetmet:
 
 tq_pvfind:
 
-- `make pnr BLOCK=tq_pvfind` misses hold at BC by 9.9 ps on the output
-  port m_vtx_tdata[3], after two runs under the current rule (the first was
-  stopped in detailed routing). Hold was repaired to the 20 ps margin before
-  detailed routing. After routing, the output register's clock arrives at
-  135.4 ps, 23.7 ps before the earliest register of the tree at global
-  routing. Every other sign-off check is met. The block has not been laid
-  out since the flow gained the 30 ps output guard of hold repair.
+- Hold at BC is met with the 30 ps output guard of hold repair only.
+  Without it `make pnr BLOCK=tq_pvfind` missed by 9.9 ps on the output port
+  m_vtx_tdata[3], whose register's clock after routing arrived 23.7 ps
+  before the earliest register of the tree at global routing (the guard's
+  reliance is the same as tq_pfc's, in its list above).
 - The block is 256,094 cells at full size against the plan's 140,000 to
   180,000, most of it in tq_pv_peak (172,619), whose window sums, maximum
   tree and the three 256-way bin fetches are all flip-flop and mux logic. At
@@ -501,6 +504,5 @@ hang. Gate-level simulation with delays was not run.
 
 tq_jetmet and tq_pvfind are not part of the release. Their synthesis and
 gate-level tests were run on the current RTL, and their layouts are listed
-in their own tables. Every unit of tq_jetmet meets sign-off under the
-current port rule, and tq_pvfind misses hold at BC by 9.9 ps (known
-issues).
+in their own tables. Every unit of tq_jetmet and the whole of tq_pvfind
+meet sign-off under the current port rule.
