@@ -390,8 +390,9 @@ def run_one(row, number):
         if status != "SURVIVED":
             break
 
-    # A killed row's build is removed, about 150 MB each, and its logs and
-    # source copy stay. Any other outcome keeps the build to be looked at.
+    # A killed row's build is removed, about 25 MB each without its
+    # precompiled headers, so that the 70-odd rows do not pile up on disk.
+    # Its logs and source copy stay, and any other outcome keeps the build.
     if status == "killed":
         shutil.rmtree(work / "sim", ignore_errors=True)
     return status
