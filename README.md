@@ -193,12 +193,15 @@ CPU-minutes, the first on the RTL and tests of the run above and the
 second after mutant m73 was added (7,709.0 s user and 417.8 s system). A
 run of the current tree, with mutant m74 and one layout sharing the cores,
 took 22.4 minutes and 93.0 CPU-minutes (5,168.0 s user and 413.9 s
-system). On a two-core machine the same work needs at least about 55
+system). The run of the release tree, with six job slots (`TQ_JOBS=6`)
+beside the tq_puppi layout and two full-size syntheses, took 32.5 minutes
+and 113.3 CPU-minutes (6,428.1 s user and 370.5 s system), and left 1.8 GB
+in `build/`. On a two-core machine the same work needs at least about 55
 minutes of wall time. That was not measured.
 
-That run held at most 2.5 GB in its clone (sampled every 20 s) and left
-1.8 GB in `build/`, which `.ci/run` prints at the end with the free disk at
-the start. The benches delete their precompiled headers once the build is
+The run with mutant m74 held at most 2.5 GB in its clone (sampled every
+20 s) and left 1.8 GB in `build/`, which `.ci/run` prints at the end with
+the free disk at the start. The benches delete their precompiled headers once the build is
 done, and `make mutants` deletes a killed row's build. Before that a run
 left 13 GB in `build/`, and on a machine with less free disk make test
 stopped with no space left on the device.
@@ -243,12 +246,13 @@ Layout (`make pnr UNIT=... SIZE=...`) is run unit by unit, because the whole
 block at reduced capacities synthesizes to about 148,000 cells.
 `syn/tq_pfc/config.mk` holds two sets of layout capacities: `reduced`, with
 4 tracks and 4 charged slots, 2 hadronic and 2 EM clusters, 1 muon and 4
-neutral slots per region, and `small`, with 2, 2, 1, 1, 1 and 2, for
-tq_puppi, which is 52,720 cells before placement at the reduced set and
-25,206 at the small one. The layout-capacity top-level test (`tb_reduced`)
-runs at both sets, and `make gates` at the reduced set. Sign-off is every
-net routed, no router DRC violation, and no negative setup or hold slack at
-the WC and BC corners, with minimum and maximum delays on every port.
+neutral slots per region, and `small`, with 2, 2, 1, 1, 1 and 2, at which
+tq_puppi was laid out before it was at the reduced set, where it is 52,367
+cells before placement. Every unit is laid out at the reduced set. The
+layout-capacity top-level test (`tb_reduced`) runs at both sets, and `make
+gates` at the reduced set. Sign-off is every net routed, no router DRC
+violation, and no negative setup or hold slack at the WC and BC corners,
+with minimum and maximum delays on every port.
 
 The port delays of every layout follow one rule for all units of the three
 blocks (`syn/constraint.sdc` and `syn/port_delays.tcl`). A port faces a
@@ -275,6 +279,7 @@ had the output guard.
 | tq_regbuf | Current, guarded | 36,687 | 4,734.7 | +1415.4 / +1827.1 | +44.3 / +16.5 | 0 | 0 of 37,116 | Met |
 | tq_link | Current, guarded | 34,952 | 4,240.4 | +1447.7 / +1930.0 | +36.8 / +14.8 | 0 | 0 of 34,353 | Met |
 | tq_vtxassoc | Current, no guard | 5,488 | 616.6 | +1321.6 / +1891.2 | +43.4 / +10.2 | 0 | 0 of 5,345 | Met |
+| tq_puppi | Current, guarded | 69,281 | 8,697.0 | +1354.7 / +1998.1 | +47.4 / +14.3 | 0 | 0 of 67,494 | Met |
 | tq_puppi, small set | Current, guarded | 34,839 | 4,359.2 | +1644.1 / +1999.4 | +40.9 / +14.2 | 0 | 0 of 34,074 | Met |
 | tq_outsort | Current, no guard | 15,445 | 2,074.7 | +1376.7 / +1872.9 | +38.9 / +0.4 | 0 | 0 of 15,080 | Met |
 
@@ -291,10 +296,17 @@ guard both met sign-off. tq_regbuf's hold repair at the tree then fixed
 4,770 endpoints with 9,036 buffers (8,186 without the guard). Two earlier
 tq_regbuf runs under the rule were stopped in detailed routing.
 
-tq_link and tq_puppi met sign-off on their first complete runs under the
-current rule, both with the guard. Hold repair at the tree fixed 2,876 and
-3,811 endpoints with 5,408 and 8,561 buffers, and after global routing 50
-and 84 endpoints with 52 and 86 buffers.
+tq_link and tq_puppi at the small set met sign-off on their first
+complete runs under the current rule, both with the guard. Hold repair at
+the tree fixed 2,876 and 3,811 endpoints with 5,408 and 8,561 buffers, and
+after global routing 50 and 84 endpoints with 52 and 86 buffers.
+
+tq_puppi at the reduced set met sign-off on its first run, with the
+guard. The run took about 95 minutes on 8 cores, and detailed routing
+peaked at 18.9 GB of memory. Its tree measured an insertion delay of 247.8 ps (registers from 178.1 to
+334.2 ps). Hold repair there fixed 6,801 endpoints with 15,772 buffers,
+about a quarter of the cells, and after global routing 131 endpoints with
+131 buffers. The small-set row stays in the table as the run before.
 
 ### tq_jetmet
 
@@ -331,7 +343,8 @@ layout sizes, 2 ranks per region and 4 jets per event (`TQ_SIZE=reduced` in
 (`tb_jm_reduced`) and of `make gates BLOCK=tq_jetmet`. The whole block is
 79,539 cells there, and tq_jm_cone 34,530 before placement. Sign-off and
 port rule are those of tq_pfc. Every row is of the current RTL, tq_jm_ctrl
-on the shared control modules, and every unit meets sign-off.
+on the shared control modules, and every unit meets sign-off. The rows
+without the guard ran on the flow files from before it.
 
 | Unit | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|
@@ -409,9 +422,9 @@ tq_pfc:
   guard only. Under the earlier rule tq_regbuf missed hold in three runs,
   because the 50 ps minimum input delay was taken from the ideal clock edge
   while the unit's flip-flops are clocked after the tree's insertion delay.
-- Layout is of each unit alone at the layout capacities, not of the whole
-  block, and of tq_puppi at the small set only (25,206 cells before
-  placement against 52,720 at the reduced set).
+- Layout is of each unit alone at the reduced set, not of the whole
+  block, which is about 148,000 cells there. The release rests on the
+  reduced set for every unit, tq_puppi included.
 - Timing of the full-size block is from synthesis only, before placement,
   with the resets untimed. The units laid out at the layout capacities time
   the resets after buffering.
@@ -482,27 +495,64 @@ tq_pvfind:
   subtrahend and the remainder select), killed by its edge_bins. No
   running row changes which steps hold a register.
 
-## Release status of tq_pfc
+## Releases
 
-Release 1.0 of tq_pfc is claimed, and its VERSION register reads 1.0. The
-release is the RTL of this tree (`git rev-parse HEAD:rtl` gives
-1c15c2d32d20128780214da3654fb39c0a42f2cb) with the flow files of `syn/`
-(7b4a0d039cdadb17de3b7d1c3e26c86ac07374c5). The checks below were run on
-that RTL.
+Release 1.0 is claimed for each of the three blocks. Each VERSION register
+reads 1.0 (0x00000100), and so do the C headers in `sw/` and the register
+maps of the three interface specifications. The releases are the RTL of
+this tree, whose `git rev-parse HEAD:rtl` gives
+1c15c2d32d20128780214da3654fb39c0a42f2cb, with the flow files of `syn/`
+at `git rev-parse HEAD:syn` 7b4a0d039cdadb17de3b7d1c3e26c86ac07374c5.
+Every check below was run on that RTL. Five layouts ran with the flow
+files before hold repair gained its output guard (`syn/` tree
+c4c949ae0e8581b343735d087dabc26eb07c9d68), and their rows say so. The
+guard changes only the hold margin that repair aims at on output ports,
+and sign-off is the same under both trees. Gate-level simulation with
+delays was not run for any block.
+
+### tq_pfc 1.0
+
+The checks of the tq_pfc release are listed below.
 
 | Check | Result | Make target |
 |---|---|---|
 | Lint, elaboration, tests, proofs, mutants and coverage of the three blocks | Pass | `make lint elab test formal mutants coverage` |
-| Layout of each of the seven units under the current port rule, tq_puppi at the small set and the others at the reduced set | Every unit meets sign-off (tq_pfc's layout table) | `make pnr UNIT=... SIZE=...` |
+| Layout of each of the seven units at the reduced set | Every unit meets sign-off (tq_pfc's layout table). tq_vtxassoc and tq_outsort ran on `syn/` tree c4c949a | `make pnr UNIT=... SIZE=reduced` |
 | Gate-level test at the reduced set, reset from X | Pass on the 148,362-cell netlist | `make gates` |
 | Full-size synthesis, ASAP7 slow corner at 320 MHz | Worst slack +1579.2 ps before placement | `make synth` |
 
-tq_vtxassoc and tq_outsort were laid out under the same sign-off before
-hold repair gained its output guard, and the other five units with it.
 The known issues of tq_pfc list no missing feature, data corruption or
-hang. Gate-level simulation with delays was not run.
+hang.
 
-tq_jetmet and tq_pvfind are not part of the release. Their synthesis and
-gate-level tests were run on the current RTL, and their layouts are listed
-in their own tables. Every unit of tq_jetmet and the whole of tq_pvfind
-meet sign-off under the current port rule.
+### tq_jetmet 1.0
+
+The checks of the tq_jetmet release are listed below. Its synthesis and
+gate-level test were rerun on the release tree and gave the figures of
+its tables unchanged.
+
+| Check | Result | Make target |
+|---|---|---|
+| Lint, elaboration, tests, proofs, mutants and coverage of the three blocks | Pass | `make lint elab test formal mutants coverage` |
+| Layout of each of the five units at the layout sizes | Every unit meets sign-off (tq_jetmet's layout table). tq_jm_ctrl, tq_jm_ingress and tq_jm_outsort ran on `syn/` tree c4c949a | `make pnr BLOCK=tq_jetmet UNIT=...` |
+| Gate-level test at the layout sizes, reset from X | Pass on the 79,539-cell netlist, latency 150 | `make gates BLOCK=tq_jetmet` |
+| Full-size synthesis, ASAP7 slow corner at 320 MHz | Worst slack +1681.9 ps before placement | `make synth BLOCK=tq_jetmet` |
+
+The known issues of tq_jetmet list no missing feature, data corruption or
+hang.
+
+### tq_pvfind 1.0
+
+The checks of the tq_pvfind release are listed below. Its synthesis and
+gate-level test were rerun on the release tree and gave the figures of
+its tables unchanged.
+
+| Check | Result | Make target |
+|---|---|---|
+| Lint, elaboration, tests, proofs, mutants and coverage of the three blocks | Pass | `make lint elab test formal mutants coverage` |
+| Layout of the whole block at 32 bins | Meets sign-off, with the output guard (tq_pvfind's layout table) | `make pnr BLOCK=tq_pvfind` |
+| Gate-level test at 32 bins, reset from X | Pass on the 39,312-cell netlist, latency 64 | `make gates BLOCK=tq_pvfind` |
+| Full-size synthesis, ASAP7 slow corner at 320 MHz | Worst slack +1770.8 ps before placement | `make synth BLOCK=tq_pvfind` |
+
+The known issues of tq_pvfind list no missing feature, data corruption or
+hang. Its hold margin at BC rests on the output guard, as its first known
+issue states.
