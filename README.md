@@ -278,7 +278,7 @@ had the output guard.
 | tq_ingress | Current, guarded | 23,394 | 2,943.4 | +1207.0 / +1807.4 | +36.4 / +9.5 | 0 | 0 of 22,466 | Met |
 | tq_regbuf | Current, guarded | 36,687 | 4,734.7 | +1415.4 / +1827.1 | +44.3 / +16.5 | 0 | 0 of 37,116 | Met |
 | tq_link | Current, guarded | 34,952 | 4,240.4 | +1447.7 / +1930.0 | +36.8 / +14.8 | 0 | 0 of 34,353 | Met |
-| tq_vtxassoc | Current, no guard | 5,488 | 616.6 | +1321.6 / +1891.2 | +43.4 / +10.2 | 0 | 0 of 5,345 | Met |
+| tq_vtxassoc | Current, guarded | 5,840 | 642.3 | +1312.7 / +1884.5 | +42.9 / +19.1 | 0 | 0 of 5,697 | Met |
 | tq_puppi | Current, guarded | 69,281 | 8,697.0 | +1354.7 / +1998.1 | +47.4 / +14.3 | 0 | 0 of 67,494 | Met |
 | tq_puppi, small set | Current, guarded | 34,839 | 4,359.2 | +1644.1 / +1999.4 | +40.9 / +14.2 | 0 | 0 of 34,074 | Met |
 | tq_outsort | Current, no guard | 15,445 | 2,074.7 | +1376.7 / +1872.9 | +38.9 / +0.4 | 0 | 0 of 15,080 | Met |
@@ -343,16 +343,17 @@ layout sizes, 2 ranks per region and 4 jets per event (`TQ_SIZE=reduced` in
 (`tb_jm_reduced`) and of `make gates BLOCK=tq_jetmet`. The whole block is
 79,539 cells there, and tq_jm_cone 34,530 before placement. Sign-off and
 port rule are those of tq_pfc. Every row is of the current RTL, tq_jm_ctrl
-on the shared control modules, and every unit meets sign-off. The rows
-without the guard ran on the flow files from before it.
+on the shared control modules, and every unit meets sign-off with the
+output guard. tq_jm_ctrl, tq_jm_ingress and tq_jm_outsort had met it
+before without the guard, with hold at BC of +12.9, +6.5 and +9.1 ps.
 
 | Unit | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
 |---|---|---|---|---|---|---|---|---|
-| tq_jm_ctrl | Current, no guard | 6,994 | 898.3 | +1405.2 / +1631.6 | +41.7 / +12.9 | 0 | 0 of 6,786 | Met |
-| tq_jm_ingress | Current, no guard | 4,989 | 603.1 | +1874.4 / +2132.2 | +31.5 / +6.5 | 0 | 0 of 4,894 | Met |
+| tq_jm_ctrl | Current, guarded | 7,282 | 919.3 | +1405.2 / +1632.4 | +37.8 / +15.7 | 0 | 0 of 7,074 | Met |
+| tq_jm_ingress | Current, guarded | 6,191 | 690.7 | +1880.1 / +2141.7 | +30.4 / +17.8 | 0 | 0 of 6,096 | Met |
 | tq_jm_cone | Current, guarded | 38,246 | 4,486.2 | +1231.0 / +1526.2 | +44.5 / +16.3 | 0 | 0 of 37,104 | Met |
 | tq_jm_met | Current, guarded | 37,439 | 4,704.2 | +1473.3 / +2103.2 | +49.4 / +14.8 | 0 | 0 of 35,810 | Met |
-| tq_jm_outsort | Current, no guard | 4,751 | 604.7 | +1811.6 / +2095.0 | +33.5 / +9.1 | 0 | 0 of 4,753 | Met |
+| tq_jm_outsort | Current, guarded | 4,955 | 619.6 | +1809.3 / +2090.1 | +34.0 / +17.6 | 0 | 0 of 4,957 | Met |
 
 ### tq_pvfind
 
@@ -419,7 +420,7 @@ tq_pfc:
   against the 23.6 and 23.7 ps by which the earliest register's clock moved
   in the missed runs of tq_regbuf and tq_pvfind, a figure from those runs
   and not a bound. tq_ingress, tq_link and tq_puppi have layouts with the
-  guard only. Under the earlier rule tq_regbuf missed hold in three runs,
+  guard only. tq_vtxassoc met sign-off both without and with it. Under the earlier rule tq_regbuf missed hold in three runs,
   because the 50 ps minimum input delay was taken from the ideal clock edge
   while the unit's flip-flops are clocked after the tree's insertion delay.
 - Layout is of each unit alone at the reduced set, not of the whole
@@ -503,9 +504,9 @@ maps of the three interface specifications. The releases are the RTL of
 this tree, whose `git rev-parse HEAD:rtl` gives
 1c15c2d32d20128780214da3654fb39c0a42f2cb, with the flow files of `syn/`
 at `git rev-parse HEAD:syn` 7b4a0d039cdadb17de3b7d1c3e26c86ac07374c5.
-Every check below was run on that RTL. Five layouts ran with the flow
+Every check below was run on that RTL. One layout ran with the flow
 files before hold repair gained its output guard (`syn/` tree
-c4c949ae0e8581b343735d087dabc26eb07c9d68), and their rows say so. The
+c4c949ae0e8581b343735d087dabc26eb07c9d68), and its row says so. The
 guard changes only the hold margin that repair aims at on output ports,
 and sign-off is the same under both trees. Gate-level simulation with
 delays was not run for any block.
@@ -517,7 +518,7 @@ The checks of the tq_pfc release are listed below.
 | Check | Result | Make target |
 |---|---|---|
 | Lint, elaboration, tests, proofs, mutants and coverage of the three blocks | Pass | `make lint elab test formal mutants coverage` |
-| Layout of each of the seven units at the reduced set | Every unit meets sign-off (tq_pfc's layout table). tq_vtxassoc and tq_outsort ran on `syn/` tree c4c949a | `make pnr UNIT=... SIZE=reduced` |
+| Layout of each of the seven units at the reduced set | Every unit meets sign-off (tq_pfc's layout table). tq_outsort ran on `syn/` tree c4c949a | `make pnr UNIT=... SIZE=reduced` |
 | Gate-level test at the reduced set, reset from X | Pass on the 148,362-cell netlist | `make gates` |
 | Full-size synthesis, ASAP7 slow corner at 320 MHz | Worst slack +1579.2 ps before placement | `make synth` |
 
@@ -533,7 +534,7 @@ its tables unchanged.
 | Check | Result | Make target |
 |---|---|---|
 | Lint, elaboration, tests, proofs, mutants and coverage of the three blocks | Pass | `make lint elab test formal mutants coverage` |
-| Layout of each of the five units at the layout sizes | Every unit meets sign-off (tq_jetmet's layout table). tq_jm_ctrl, tq_jm_ingress and tq_jm_outsort ran on `syn/` tree c4c949a | `make pnr BLOCK=tq_jetmet UNIT=...` |
+| Layout of each of the five units at the layout sizes | Every unit meets sign-off (tq_jetmet's layout table) | `make pnr BLOCK=tq_jetmet UNIT=...` |
 | Gate-level test at the layout sizes, reset from X | Pass on the 79,539-cell netlist, latency 150 | `make gates BLOCK=tq_jetmet` |
 | Full-size synthesis, ASAP7 slow corner at 320 MHz | Worst slack +1681.9 ps before placement | `make synth BLOCK=tq_jetmet` |
 
