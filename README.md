@@ -281,7 +281,7 @@ had the output guard.
 | tq_vtxassoc | Current, guarded | 5,840 | 642.3 | +1312.7 / +1884.5 | +42.9 / +19.1 | 0 | 0 of 5,697 | Met |
 | tq_puppi | Current, guarded | 69,281 | 8,697.0 | +1354.7 / +1998.1 | +47.4 / +14.3 | 0 | 0 of 67,494 | Met |
 | tq_puppi, small set | Current, guarded | 34,839 | 4,359.2 | +1644.1 / +1999.4 | +40.9 / +14.2 | 0 | 0 of 34,074 | Met |
-| tq_outsort | Current, no guard | 15,445 | 2,074.7 | +1376.7 / +1872.9 | +38.9 / +0.4 | 0 | 0 of 15,080 | Met |
+| tq_outsort | Current, guarded | 15,915 | 2,109.0 | +1378.4 / +1877.1 | +39.0 / +15.1 | 0 | 0 of 15,550 | Met |
 
 tq_regbuf's third run under the current rule, at the reduced set and
 without the guard, was the first to reach sign-off (35,845 cells, hold
@@ -420,7 +420,9 @@ tq_pfc:
   against the 23.6 and 23.7 ps by which the earliest register's clock moved
   in the missed runs of tq_regbuf and tq_pvfind, a figure from those runs
   and not a bound. tq_ingress, tq_link and tq_puppi have layouts with the
-  guard only. tq_vtxassoc met sign-off both without and with it. Under the earlier rule tq_regbuf missed hold in three runs,
+  guard only. tq_vtxassoc and tq_outsort met sign-off both without and
+  with it, tq_outsort with hold at BC of +0.4 ps without it and +15.1 ps
+  with it. Under the earlier rule tq_regbuf missed hold in three runs,
   because the 50 ps minimum input delay was taken from the ideal clock edge
   while the unit's flip-flops are clocked after the tree's insertion delay.
 - Layout is of each unit alone at the reduced set, not of the whole
@@ -504,12 +506,9 @@ maps of the three interface specifications. The releases are the RTL of
 this tree, whose `git rev-parse HEAD:rtl` gives
 1c15c2d32d20128780214da3654fb39c0a42f2cb, with the flow files of `syn/`
 at `git rev-parse HEAD:syn` 7b4a0d039cdadb17de3b7d1c3e26c86ac07374c5.
-Every check below was run on that RTL. One layout ran with the flow
-files before hold repair gained its output guard (`syn/` tree
-c4c949ae0e8581b343735d087dabc26eb07c9d68), and its row says so. The
-guard changes only the hold margin that repair aims at on output ports,
-and sign-off is the same under both trees. Gate-level simulation with
-delays was not run for any block.
+Every check below was run on that RTL, and every layout that a release
+rests on was run with those flow files. Gate-level simulation with delays
+was not run for any block.
 
 ### tq_pfc 1.0
 
@@ -518,7 +517,7 @@ The checks of the tq_pfc release are listed below.
 | Check | Result | Make target |
 |---|---|---|
 | Lint, elaboration, tests, proofs, mutants and coverage of the three blocks | Pass | `make lint elab test formal mutants coverage` |
-| Layout of each of the seven units at the reduced set | Every unit meets sign-off (tq_pfc's layout table). tq_outsort ran on `syn/` tree c4c949a | `make pnr UNIT=... SIZE=reduced` |
+| Layout of each of the seven units at the reduced set | Every unit meets sign-off (tq_pfc's layout table) | `make pnr UNIT=... SIZE=reduced` |
 | Gate-level test at the reduced set, reset from X | Pass on the 148,362-cell netlist | `make gates` |
 | Full-size synthesis, ASAP7 slow corner at 320 MHz | Worst slack +1579.2 ps before placement | `make synth` |
 
