@@ -201,10 +201,10 @@ minutes of wall time. That was not measured.
 
 The run with mutant m74 held at most 2.5 GB in its clone (sampled every
 20 s) and left 1.8 GB in `build/`, which `.ci/run` prints at the end with
-the free disk at the start. The benches delete their precompiled headers once the build is
-done, and `make mutants` deletes a killed row's build. Before that a run
-left 13 GB in `build/`, and on a machine with less free disk make test
-stopped with no space left on the device.
+the free disk at the start. The benches delete their precompiled headers
+once the build is done, and `make mutants` deletes a killed row's build.
+Before that a run left 13 GB in `build/`, and on a machine with less free
+disk make test stopped with no space left on the device.
 
 The figures below were measured on the current RTL by the make target named
 in each row, unless a row says otherwise.
@@ -303,8 +303,8 @@ after global routing 50 and 84 endpoints with 52 and 86 buffers.
 
 tq_puppi at the reduced set met sign-off on its first run, with the
 guard. The run took about 95 minutes on 8 cores, and detailed routing
-peaked at 18.9 GB of memory. Its tree measured an insertion delay of 247.8 ps (registers from 178.1 to
-334.2 ps). Hold repair there fixed 6,801 endpoints with 15,772 buffers,
+peaked at 18.9 GB of memory. Its tree measured an insertion delay of
+247.8 ps (registers from 178.1 to 334.2 ps). Hold repair there fixed 6,801 endpoints with 15,772 buffers,
 about a quarter of the cells, and after global routing 131 endpoints with
 131 buffers. The small-set row stays in the table as the run before.
 
@@ -507,8 +507,10 @@ this tree, whose `git rev-parse HEAD:rtl` gives
 1c15c2d32d20128780214da3654fb39c0a42f2cb, with the flow files of `syn/`
 at `git rev-parse HEAD:syn` 7b4a0d039cdadb17de3b7d1c3e26c86ac07374c5.
 Every check below was run on that RTL, and every layout that a release
-rests on was run with those flow files. Gate-level simulation with delays
-was not run for any block.
+rests on was run with those flow files. The synthesis and gate-level
+tests of tq_jetmet and tq_pvfind were rerun on this tree and gave the
+figures of their tables unchanged. Gate-level simulation with delays was
+not run for any block.
 
 ### tq_pfc 1.0
 
@@ -526,9 +528,7 @@ hang.
 
 ### tq_jetmet 1.0
 
-The checks of the tq_jetmet release are listed below. Its synthesis and
-gate-level test were rerun on the release tree and gave the figures of
-its tables unchanged.
+The checks of the tq_jetmet release are listed below.
 
 | Check | Result | Make target |
 |---|---|---|
@@ -542,9 +542,7 @@ hang.
 
 ### tq_pvfind 1.0
 
-The checks of the tq_pvfind release are listed below. Its synthesis and
-gate-level test were rerun on the release tree and gave the figures of
-its tables unchanged.
+The checks of the tq_pvfind release are listed below.
 
 | Check | Result | Make target |
 |---|---|---|
