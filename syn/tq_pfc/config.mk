@@ -72,8 +72,8 @@ export VERILOG_DEFINES      = -DTQ_NTRK=4 -DTQ_NCH=4 -DTQ_NHAD=2 -DTQ_NEM=2 \
                               -DTQ_NMU=1 -DTQ_NNE=4
 endif
 
-# A smaller set, SIZE=small, for units that do not lay out at those
-# capacities: tq_puppi alone is 52,720 cells before placement there.
+# A smaller set, SIZE=small, which make pnr accepts for any unit and the
+# layout-capacity top-level test runs beside the reduced set
 ifeq ($(TQ_SIZE),small)
 export VERILOG_DEFINES      = -DTQ_NTRK=2 -DTQ_NCH=2 -DTQ_NHAD=1 -DTQ_NEM=1 \
                               -DTQ_NMU=1 -DTQ_NNE=2

@@ -504,10 +504,12 @@ Release 1.0 is claimed for each of the three blocks. Each VERSION register
 reads 1.0 (0x00000100), and so do the C headers in `sw/` and the register
 maps of the three interface specifications. The releases are the RTL of
 this tree, whose `git rev-parse HEAD:rtl` gives
-1c15c2d32d20128780214da3654fb39c0a42f2cb, with the flow files of `syn/`
-at `git rev-parse HEAD:syn` 7b4a0d039cdadb17de3b7d1c3e26c86ac07374c5.
-Every check below was run on that RTL, and every layout that a release
-rests on was run with those flow files. The synthesis and gate-level
+1c15c2d32d20128780214da3654fb39c0a42f2cb. Every check below was run on
+that RTL. Every layout that a release rests on was run with the flow files
+of `syn/` tree 7b4a0d039cdadb17de3b7d1c3e26c86ac07374c5. The current
+`syn/` differs from that tree only in the comment above the small set of
+`syn/tq_pfc/config.mk`, as `git diff 7b4a0d0 HEAD -- syn` shows, and no
+layout was rerun on it. The synthesis and gate-level
 tests of tq_jetmet and tq_pvfind were rerun on this tree and gave the
 figures of their tables unchanged. Gate-level simulation with delays was
 not run for any block.
