@@ -511,7 +511,8 @@ of `syn/` tree 7b4a0d039cdadb17de3b7d1c3e26c86ac07374c5. The current
 `syn/tq_pfc/config.mk`, as `git diff 7b4a0d0 HEAD:syn` shows, and no
 layout was rerun on it. The synthesis and gate-level tests of tq_jetmet
 and tq_pvfind were rerun on that RTL with the flow files of that `syn/`
-tree and gave the figures of their tables unchanged. Gate-level simulation with delays was not run for any block.
+tree and gave the figures of their tables unchanged. Gate-level
+simulation with delays was not run for any block.
 
 ### tq_pfc 1.0
 
