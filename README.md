@@ -301,12 +301,13 @@ complete runs under the current rule, both with the guard. Hold repair at
 the tree fixed 2,876 and 3,811 endpoints with 5,408 and 8,561 buffers, and
 after global routing 50 and 84 endpoints with 52 and 86 buffers.
 
-tq_puppi at the reduced set met sign-off on its first run, with the
-guard. The run took about 95 minutes on 8 cores, and detailed routing
-peaked at 18.9 GB of memory. Its tree measured an insertion delay of
-247.8 ps (registers from 178.1 to 334.2 ps). Hold repair there fixed 6,801 endpoints with 15,772 buffers,
-about a quarter of the cells, and after global routing 131 endpoints with
-131 buffers. The small-set row stays in the table as the run before.
+tq_puppi at the reduced set met sign-off on its first run, with the guard.
+The run took about 95 minutes on 8 cores, and detailed routing peaked at
+18.9 GB of memory. Its tree measured an insertion delay of 247.8 ps
+(registers from 178.1 to 334.2 ps). Hold repair there fixed 6,801
+endpoints with 15,772 buffers, about a quarter of the cells, and after
+global routing 131 endpoints with 131 buffers. The small-set row stays in
+the table as the run before.
 
 ### tq_jetmet
 
