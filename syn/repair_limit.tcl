@@ -3,9 +3,9 @@
 # =============================================================================
 # Sourced before the clock tree and before global routing. Each timing
 # repair after the tree first refers the port delays to the tree's measured
-# mean insertion delay, so that the constraints written by every later step
-# carry them. The flow also stops hold repair at 20 % of the instance count,
-# and that cap is lifted here.
+# mean insertion delay at each corner, so that the constraints written by
+# every later step carry them. The flow also stops hold repair at 20 % of the
+# instance count, and that cap is lifted here.
 source [file join [file dirname [info script]] port_delays.tcl]
 
 # The extracted tree after detailed routing is faster than its estimate at
@@ -19,10 +19,10 @@ if { [llength [info procs tq_flow_repair_timing_helper]] == 0 } {
   rename repair_timing_helper tq_flow_repair_timing_helper
 }
 proc repair_timing_helper { args } {
-  lassign [tq_tree_latency] latency earliest latest
-  puts [format "Port delays referred to the clock tree: insertion delay %.1f ps\
-    (registers %.1f to %.1f ps)" $latency $earliest $latest]
-  tq_port_delays $latency $::tq_output_hold_guard
+  lassign [tq_tree_edges "Port delays referred to the clock tree"] early late
+  puts [format "Port edges: %.1f ps for the input minimum and output maximum,\
+    %.1f ps for the input maximum and output minimum" $early $late]
+  tq_port_delays $early $late $::tq_output_hold_guard
   tq_flow_repair_timing_helper {*}$args -max_buffer_percent 100
-  tq_port_delays $latency
+  tq_port_delays $early $late
 }

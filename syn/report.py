@@ -28,6 +28,11 @@ PORT = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);$")
 PORT_DELAY = re.compile(r"^(set_input_delay|set_output_delay) (-?[\d.]+) (.*)\[get_ports "
                         r"(?:\{([^}]*)\}|(\S+))\]$")
 EXCEPTION = re.compile(r"^(set_false_path|set_disable_timing|set_case_analysis)\b")
+TREE_ROW = re.compile(r"^(\S+) (-?[\d.]+) (-?[\d.]+) (-?[\d.]+) (\d+) (\d+)$")
+
+# Port budgets of port_delays.tcl
+PORT_MAX = 625.0
+PORT_MIN = 50.0
 
 
 class Failure(Exception):
@@ -214,6 +219,7 @@ def port_delays(netlist, sdc, block):
 
     clocks = set()
     delays = {}
+    values = {}
     excluded = []
     for line in sdc.splitlines():
         if line.startswith("create_clock"):
@@ -227,12 +233,45 @@ def port_delays(netlist, sdc, block):
             kind = "input" if delay.group(1) == "set_input_delay" else "output"
             flags = delay.group(3).split()
             bounds = {bound for bound in ("min", "max") if f"-{bound}" in flags}
+            for bound in bounds:
+                values.setdefault((kind, bound), set()).add(float(delay.group(2)))
             for name in (delay.group(4) or delay.group(5)).split():
                 delays.setdefault((kind, name), set()).update(bounds)
 
     missing = [name for name, direction in sorted(ports.items())
                if name not in clocks and delays.get((direction, name)) != {"min", "max"}]
-    return len(ports) - len(clocks), missing, excluded
+    return len(ports) - len(clocks), missing, excluded, port_edges(values)
+
+
+def port_edges(values):
+    """The early and late clock edges that the port delays refer to, in ps."""
+    for key in (("input", "max"), ("input", "min"), ("output", "max"), ("output", "min")):
+        if len(values.get(key, ())) != 1:
+            found = sorted(values.get(key, ()))
+            raise Failure(f"6_final.sdc: {key[0]} {key[1]} delays are {found}, not one value")
+    value = {key: next(iter(found)) for key, found in values.items()}
+    early = value["input", "min"] - PORT_MIN
+    late = value["input", "max"] - PORT_MAX
+    if abs(PORT_MAX - value["output", "max"] - early) > 0.01:
+        raise Failure("6_final.sdc: the output maximum refers to another edge than the input minimum")
+    if abs(PORT_MIN - value["output", "min"] - late) > 0.01:
+        raise Failure("6_final.sdc: the output minimum refers to another edge than the input maximum")
+    return early, late
+
+
+def tree_rows(lines):
+    """Mean, earliest and latest register clock arrival per corner at sign-off."""
+    rows = {}
+    for line in lines:
+        row = TREE_ROW.match(line.strip())
+        if not row:
+            raise Failure(f"6_signoff.rpt: tree line not parsed: {line.strip()}")
+        corner, mean, earliest, latest, count, total = row.groups()
+        rows[corner] = (float(mean), float(earliest), float(latest), int(count), int(total))
+    for corner in ("WC", "BC"):
+        if corner not in rows:
+            raise Failure(f"6_signoff.rpt: no tree figures at {corner}")
+    return rows
 
 
 def pnr_report(block, work, size):
@@ -276,14 +315,20 @@ def pnr_report(block, work, size):
     constraints = [line for line in section(signoff, "constraints", "6_signoff.rpt")
                    if line.strip()]
 
-    timed_ports, missing, excluded = port_delays(read(results / "6_final.v"),
-                                                 read(results / "6_final.sdc"), block)
+    timed_ports, missing, excluded, edges = port_delays(read(results / "6_final.v"),
+                                                        read(results / "6_final.sdc"), block)
+    tree = tree_rows(section(signoff, "tree", "6_signoff.rpt"))
 
     checks = [
         ("Area, um2", f"{area:.1f}", True),
         ("Cells, tap cells included", f"{cells}", True),
         ("Flip-flops", f"{flops}", True),
+        ("Port edge early / late, ps", f"{edges[0]:.1f} / {edges[1]:.1f}", True),
     ]
+    for corner in ("WC", "BC"):
+        mean, earliest, latest, count, total = tree[corner]
+        checks.append((f"Routed tree {corner}, ps", f"{mean:.1f} ({earliest:.1f} to {latest:.1f})",
+                       count == total))
     for corner in ("WC", "BC"):
         for check in ("setup", "hold"):
             slack = slacks[check, corner]

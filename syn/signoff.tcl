@@ -34,6 +34,19 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
+# Clock tree per corner
+# -----------------------------------------------------------------------------
+# The port edges in the constraints were measured at global routing, and the
+# routed tree is measured again here to show how far it moved.
+source [file join [file dirname [info script]] port_delays.tcl]
+section $report "STA-SECTION tree"
+dict for {corner figures} [tq_tree_latency] {
+  lassign $figures mean earliest latest count total
+  section $report [format "%s %.1f %.1f %.1f %d %d" $corner $mean $earliest $latest $count $total]
+}
+section $report "STA-SECTION-END tree"
+
+# -----------------------------------------------------------------------------
 # Constraint coverage
 # -----------------------------------------------------------------------------
 section $report "STA-SECTION constraints"
