@@ -116,11 +116,11 @@ Cycle        Beat                                       Outcome
 47           Packet still open after the beat           Protocol error (tlast missing)
 ===========  =========================================  ===================================
 
-A link has at most one protocol error per cycle. Any protocol error during
-an event's cycles 0 to 47 sets that event's LINK_ERR header flag. An
-alignment error is counted and made sticky, and the data are still used.
-An accepted object outside every region of the sector is dropped and
-counted as out of sector.
+A link has at most one protocol error per cycle. Objects accepted before a
+link is dropped are kept. Any protocol error during an event's cycles 0 to
+47 sets that event's LINK_ERR header flag. An alignment error is counted
+and made sticky, and the data are still used. An accepted object outside
+every region of the sector is dropped and counted as out of sector.
 
 3.4 Vertex link
 ---------------
@@ -224,6 +224,9 @@ presetn alone        The staging registers and COMMIT take their defaults
 Both together        As both above, and both banks take the defaults.
 ===================  ===================================================
 
+At power-up both resets must be low together on at least one clock edge,
+because only then do the banks and the epoch take their defaults.
+
 An APB access or a link header on the first cycle after either reset ends
 is handled normally. A software resync acts as aresetn on the datapath for
 one cycle.
@@ -250,8 +253,9 @@ value. pprot is ignored. prdata is zero except on the completing cycle of
 a read.
 
 A read returns the value that the register held on the first cycle of its
-access phase. A write takes effect at the end of its completing cycle, so
-a read issued afterwards returns the new value. pslverr is raised with
+access phase, which for an access restarted by presetn is the first cycle
+with presetn high. A write takes effect at the end of its completing cycle,
+so a read issued afterwards returns the new value. pslverr is raised with
 pready, and only then, in the cases listed below. A write that raises
 pslverr changes nothing.
 
@@ -265,6 +269,9 @@ Write to CONE_LINK or CONE_PUPPI breaking a limit  Set
 Write of ORBIT_LEN below 4                         Set
 Any other access                                   Clear
 =================================================  ==========================
+
+The cone limits and the ORBIT_LEN minimum apply to the field values after
+the byte strobes are applied.
 
 6.2 Register map
 ----------------
@@ -341,6 +348,8 @@ F_MED       11:0   MED        Signed, 6 fractional bits
 F_IRMS      7:0    IRMS       6 fractional bits
 F_PTCUT     13:0   PTCUT      0.25 GeV
 ORBIT_LEN   9:0    ORBIT_LEN  At least 4
+RES[i]      11:0   RES        0.25 GeV
+CDF[i]      7:0    CDF        w/256
 ==========  =====  =========  ===================================================
 
 6.3 Configuration staging and commit
@@ -379,7 +388,8 @@ R_PMIN must also be at least 1 and at most R_PMAX. The three link radii sit
 in one register, so they can be changed together in one write. The CDF
 entries must not decrease with the index, which is not checked.
 
-REF_PORT is not staged. A new value is used from the next alignment on.
+REF_PORT is not staged. It is read on the cycle after a header beat, so a
+write that completes on the header's own cycle applies to that header.
 
 6.4 Status
 ----------
@@ -429,7 +439,8 @@ per occurrence.
 Each increment reaches its counter a fixed number of cycles after its
 cause, as the table below gives. An increment that reaches a counter on a
 cycle with presetn low is lost, and so is one still in the datapath when
-aresetn or a resync clears it.
+aresetn or a resync clears it. An increment that reaches its counter on the
+first cycle of aresetn or of a resync is counted.
 
 =========================  ==================================================
 Counter                    Cycle of the increment
@@ -442,7 +453,8 @@ VTX_MISS                   Cycle 75 of the event
 OUT_TRUNC                  Cycle 126 + 8r of the event, for region r
 =========================  ==================================================
 
-EVENT and ORBIT show the newest event from its ing_hdr cycle on. ORBIT
+EVENT, ORBIT and STATE.EPOCH show the newest event from its ing_hdr cycle
+on, and STATE.ALIGNED is set from cycle 2 of the aligning event. ORBIT
 counts the orbit starts after the aligning event, which is orbit 0.
 
 The outcome of requests that meet on one counter or ERR bit in one cycle
@@ -468,8 +480,11 @@ Reset               Registers
 ==================  ========================================================
 presetn alone       Staging copy, CTRL, REF_PORT, counters and ERR take
                     their reset values. pready stays low while presetn is
-                    low, and an access held in its access phase completes
-                    after presetn rises. Banks and epoch are kept.
+                    low, and an access held in its access phase restarts
+                    when presetn rises. It completes on the second cycle
+                    with presetn high, a read returns the value after the
+                    reset and a write takes effect after it. Banks and
+                    epoch are kept.
 aresetn alone       STATE.ALIGNED, EVENT and ORBIT are cleared and the block
                     is unaligned. Staging copy, CTRL, REF_PORT, banks, epoch
                     and status are kept, and APB accesses complete normally.
@@ -478,7 +493,8 @@ Both together       As both above, and both banks take the reset values of
 ==================  ========================================================
 
 A snapshot that is due on the first cycle of presetn is still taken,
-because COMMIT clears at the end of that cycle. A write of CTRL.RESYNC
-holds the datapath in reset for the cycle after the write completes. The
-block then aligns again on the next orbit-start header on the REF_PORT
-port.
+because COMMIT clears at the end of that cycle. No snapshot is taken while
+aresetn is low or a resync holds the datapath, so COMMIT stays set for the
+next alignment. A write of CTRL.RESYNC holds the datapath in reset for the
+cycle after the write completes. The block then aligns again on the next
+orbit-start header on the REF_PORT port.

@@ -260,6 +260,9 @@ Both together        As both above, and both banks take the defaults with
                      epoch 0.
 ===================  ===================================================
 
+At power-up both resets must be low together on at least one clock edge,
+because only then do the banks and the epoch take their defaults.
+
 An APB access or an input header on the first cycle after either reset
 ends is handled normally. A software resync acts as aresetn on the datapath
 for one cycle.
@@ -285,7 +288,8 @@ value. pprot is ignored. prdata is zero except on the completing cycle of
 a read.
 
 A read returns the value that the register held on the first cycle of its
-access phase. A write takes effect at the end of its completing cycle.
+access phase, which for an access restarted by presetn is the first cycle
+with presetn high. A write takes effect at the end of its completing cycle.
 pslverr is raised with pready, and only then, in the cases listed below. A
 write that raises pslverr changes nothing.
 
@@ -407,10 +411,11 @@ Index  Offset  Counter     Counts                                       Cycle of
 
 An increment that reaches its counter on cycle c is seen by a read whose
 access phase starts on cycle c + 1 or later. An increment that reaches a
-counter on a cycle with presetn low is lost,
-and so is one still in the datapath when aresetn or a resync clears it.
-EVENT, ORBIT and STATE show the newest event, its epoch included, from
-its cycle 1 on.
+counter on a cycle with presetn low is lost, and so is one still in the
+datapath when aresetn or a resync clears it. An increment that reaches its
+counter on the first cycle of aresetn or of a resync is counted. EVENT,
+ORBIT and STATE show the newest event, its epoch included, from its cycle 1
+on.
 
 The outcome of requests that meet on one counter or ERR bit in one cycle
 is given in the table below.
@@ -435,8 +440,10 @@ Reset               Registers
 ==================  ========================================================
 presetn alone       Staging copy, CTRL, counters and ERR take their reset
                     values. pready stays low while presetn is low, and an
-                    access held in its access phase completes after presetn
-                    rises. Banks and epoch are kept.
+                    access held in its access phase restarts when presetn
+                    rises. It completes on the second cycle with presetn
+                    high, a read returns the value after the reset and a
+                    write takes effect after it. Banks and epoch are kept.
 aresetn alone       STATE.ALIGNED, EVENT and ORBIT are cleared and the block
                     is unaligned. Staging copy, CTRL, banks, epoch and
                     status are kept, and APB accesses complete normally.
@@ -445,6 +452,8 @@ Both together       As both above, and both banks take the reset values of
 ==================  ========================================================
 
 A snapshot that is due on the first cycle of presetn is still taken,
-because COMMIT clears at the end of that cycle. A write of CTRL.RESYNC
-holds the datapath in reset for the cycle after the write completes. The
-block then aligns again on the next orbit-start header on s_pf0.
+because COMMIT clears at the end of that cycle. No snapshot is taken while
+aresetn is low or a resync holds the datapath, so COMMIT stays set for the
+next alignment. A write of CTRL.RESYNC holds the datapath in reset for the
+cycle after the write completes. The block then aligns again on the next
+orbit-start header on s_pf0.

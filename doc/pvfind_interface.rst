@@ -118,11 +118,11 @@ are ignored on a cycle where tvalid is low.
 
 After aresetn or a resync the block is unaligned, ignores its links and
 sends nothing. It aligns on the first cycle on which the link selected by
-REF_PORT shows tvalid, tuser and the ORBIT bit together. That cycle is
-cycle 0 of event 0, the aligning event, which is processed and checked
-like every later one. From then on an event starts every 48 cycles and the
-counters advance as follows, with ORBIT_LEN taken from the configuration
-bank of the current epoch.
+REF_PORT, as read on the next cycle, shows tvalid, tuser and the ORBIT bit
+together. That cycle is cycle 0 of event 0, the aligning event, which is
+processed and checked like every later one. From then on an event starts
+every 48 cycles and the counters advance as follows, with ORBIT_LEN taken
+from the configuration bank of the current epoch.
 
 .. code-block:: text
 
@@ -186,6 +186,9 @@ Both together        As both above, and both banks take the defaults with
                      epoch 0.
 ===================  ===================================================
 
+At power-up both resets must be low together on at least one clock edge,
+because only then do the banks and the epoch take their defaults.
+
 An APB access or a link header on the first cycle after either reset ends
 is handled normally. A software resync acts as aresetn on the datapath for
 one cycle.
@@ -212,7 +215,8 @@ value. pprot is ignored. prdata is zero except on the completing cycle of
 a read.
 
 A read returns the value that the register held on the first cycle of its
-access phase. A write takes effect at the end of its completing cycle.
+access phase, which for an access restarted by presetn is the first cycle
+with presetn high. A write takes effect at the end of its completing cycle.
 pslverr is raised with pready, and only then, in the cases listed below. A
 write that raises pslverr changes nothing.
 
@@ -314,7 +318,8 @@ The rules below settle requests that meet on one cycle.
   completing on the next cycle is accepted. Software clears COMMIT to
   cancel a pending update.
 
-REF_PORT is not staged. A new value is used from the next alignment on.
+REF_PORT is not staged. It is read on the cycle after a header beat, so a
+write that completes on the header's own cycle applies to that header.
 
 7.4 Status
 ----------
@@ -345,10 +350,11 @@ cycle 47 + 2. An increment that reaches its counter on cycle c is seen by a
 read whose access phase starts on cycle c + 1 or later. An increment that
 reaches a counter on a cycle with presetn low is lost, and so is one still
 in the datapath when aresetn or a resync clears it. A word sent on the
-first cycle of aresetn is therefore not counted by VTX_SENT. A read whose
-access phase starts on cycle 1 of an event or later returns that event's
-EVENT, ORBIT and STATE, its epoch included, and COMMIT reads 0 from cycle 2
-of the event that takes the snapshot.
+first cycle of aresetn is therefore not counted by VTX_SENT. An increment
+that reaches its counter on the first cycle of aresetn or of a resync is
+counted. A read whose access phase starts on cycle 1 of an event or later
+returns that event's EVENT, ORBIT and STATE, its epoch included, and COMMIT
+reads 0 from cycle 2 of the event that takes the snapshot.
 
 The outcome of requests that meet on one counter or ERR bit in one cycle
 is given in the table below.
@@ -373,8 +379,11 @@ Reset               Registers
 ==================  ========================================================
 presetn alone       Staging copy, CTRL, REF_PORT, counters and ERR take
                     their reset values. pready stays low while presetn is
-                    low, and an access held in its access phase completes
-                    after presetn rises. Banks and epoch are kept.
+                    low, and an access held in its access phase restarts
+                    when presetn rises. It completes on the second cycle
+                    with presetn high, a read returns the value after the
+                    reset and a write takes effect after it. Banks and
+                    epoch are kept.
 aresetn alone       STATE.ALIGNED, EVENT and ORBIT are cleared and the block
                     is unaligned. Staging copy, CTRL, REF_PORT, banks, epoch
                     and status are kept, and APB accesses complete normally.
@@ -395,7 +404,8 @@ link.
 
 When m_vtx drives tq_pfc's vertex link and both blocks read the same track
 links, every word reaches tq_pfc on cycle L_V of its event plus the
-register stages between them, inside tq_pfc's vertex window of 72 cycles. After tq_pfc alone is reset or resynced and aligns again
-while tq_pvfind stays aligned, the word of the event before tq_pfc's
-aligning event reaches tq_pfc with no open slot, so tq_pfc counts exactly
-one VTX_UNMATCHED after each such alignment.
+register stages between them, inside tq_pfc's vertex window of 72 cycles.
+After tq_pfc alone is reset or resynced and aligns again while tq_pvfind
+stays aligned, the word of the event before tq_pfc's aligning event
+reaches tq_pfc with no open slot, so tq_pfc counts one VTX_UNMATCHED after
+each such alignment when tq_pvfind sent a word for that event.

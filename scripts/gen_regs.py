@@ -100,11 +100,13 @@ REGISTERS = [
         ("ORBIT_LEN", 0, 10, 594, "At least 4")]),
 ]
 
-# register arrays: name, base, count, access, width, description
+# register arrays: name, base, count, access, width, description, field
+# meaning (None for a full-word entry)
 ARRAYS = [
-    ("RES", 0x140, RES_N, "ST", 12, "Resolution LUT entry i, reset 8 + 10 i"),
-    ("CDF", 0x180, CDF_N, "ST", 8, "Chi-square CDF entry i, reset from the CDF table"),
-    ("COUNT", COUNT_BASE, len(COUNTERS), "W1C", 32, "Status counter i, write 1 to bit 0 to clear"),
+    ("RES", 0x140, RES_N, "ST", 12, "Resolution LUT entry i, reset 8 + 10 i", "0.25 GeV"),
+    ("CDF", 0x180, CDF_N, "ST", 8, "Chi-square CDF entry i, reset from the CDF table", "w/256"),
+    ("COUNT", COUNT_BASE, len(COUNTERS), "W1C", 32, "Status counter i, write 1 to bit 0 to clear",
+     None),
 ]
 
 
@@ -163,7 +165,7 @@ JM_REGISTERS = [
 
 JM_ARRAYS = [
     ("COUNT", JM_COUNT_BASE, len(JM_COUNTERS), "W1C", 32,
-     "Status counter i, write 1 to bit 0 to clear"),
+     "Status counter i, write 1 to bit 0 to clear", None),
 ]
 
 
@@ -225,7 +227,7 @@ PV_REGISTERS = [
 
 PV_ARRAYS = [
     ("COUNT", PV_COUNT_BASE, len(PV_COUNTERS), "W1C", 32,
-     "Status counter i, write 1 to bit 0 to clear"),
+     "Status counter i, write 1 to bit 0 to clear", None),
 ]
 
 # block: header name, title, define prefix and tables
@@ -263,7 +265,7 @@ def c_header(block="tq_pfc"):
     out.append("/* registers */")
     for name, offset, _, reset, _, _ in table["registers"]:
         define(f"{prefix}_{name}", f"0x{offset:03X}u")
-    for name, base, count, _, _, _ in table["arrays"]:
+    for name, base, count, *_ in table["arrays"]:
         define(f"{prefix}_{name}(i)", f"(0x{base:03X}u + 4u * (unsigned)(i))")
         define(f"{prefix}_{name}_N", f"{count}u")
     out.append("")
@@ -276,6 +278,10 @@ def c_header(block="tq_pfc"):
             mask = ((1 << width) - 1) << lsb
             define(f"{prefix}_{name}_{field}_SHIFT", f"{lsb}u")
             define(f"{prefix}_{name}_{field}_MASK", f"0x{mask:08X}u")
+    for name, _, _, _, width, _, meaning in table["arrays"]:
+        if meaning is not None:
+            define(f"{prefix}_{name}_{name}_SHIFT", "0u")
+            define(f"{prefix}_{name}_{name}_MASK", f"0x{(1 << width) - 1:08X}u")
     out.append("")
 
     out.append("/* reset values */")
@@ -308,7 +314,7 @@ def rst(block="tq_pfc"):
     counters = table["counters"]
     rows = [[f"0x{offset:03X}", name, access, f"0x{reset:08X}", desc]
             for name, offset, access, reset, desc, _ in table["registers"]]
-    for name, base, count, access, _, desc in table["arrays"]:
+    for name, base, count, access, _, desc, _ in table["arrays"]:
         last = base + 4 * (count - 1)
         rows.append([f"0x{base:03X}-0x{last:03X}", f"{name}[i]", access, "", desc])
     text = [rst_table(["Offset", "Register", "Access", "Reset", "Description"], rows), ""]
@@ -320,6 +326,9 @@ def rst(block="tq_pfc"):
         for field, lsb, width, _, desc in fields:
             bits = f"{lsb + width - 1}:{lsb}" if width > 1 else f"{lsb}"
             rows.append([name, bits, field, desc])
+    for name, _, _, _, width, _, meaning in table["arrays"]:
+        if meaning is not None:
+            rows.append([f"{name}[i]", f"{width - 1}:0", name, meaning])
     text += [rst_table(["Register", "Bits", "Field", "Meaning"], rows), ""]
     rows = [[str(i), f"0x{table['count_base'] + 4 * i:03X}", name, desc]
             for i, (name, desc) in enumerate(counters)]

@@ -139,6 +139,10 @@
 #define TQ_PFC_F_PTCUT_PTCUT_MASK                0x00003FFFu
 #define TQ_PFC_ORBIT_LEN_ORBIT_LEN_SHIFT         0u
 #define TQ_PFC_ORBIT_LEN_ORBIT_LEN_MASK          0x000003FFu
+#define TQ_PFC_RES_RES_SHIFT                     0u
+#define TQ_PFC_RES_RES_MASK                      0x00000FFFu
+#define TQ_PFC_CDF_CDF_SHIFT                     0u
+#define TQ_PFC_CDF_CDF_MASK                      0x000000FFu
 
 /* reset values */
 #define TQ_PFC_ID_RESET                          0x54515046u
