@@ -16,7 +16,7 @@ set_clock_uncertainty 50 [get_clocks clk]
 # The resets are synchronous and are timed like any data input. Only the
 # pre-placement check leaves them out, because they are not yet buffered.
 source [file join [file dirname $::env(SDC_FILE)] port_delays.tcl]
-tq_port_delays 0 0
+tq_port_delays
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [tq_data_inputs]
 set_load 2 [all_outputs]

@@ -28,7 +28,8 @@ PORT = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\S+);$")
 PORT_DELAY = re.compile(r"^(set_input_delay|set_output_delay) (-?[\d.]+) (.*)\[get_ports "
                         r"(?:\{([^}]*)\}|(\S+))\]$")
 EXCEPTION = re.compile(r"^(set_false_path|set_disable_timing|set_case_analysis)\b")
-TREE_ROW = re.compile(r"^(\S+) (-?[\d.]+) (-?[\d.]+) (-?[\d.]+) (\d+) (\d+)$")
+TREE_ROW = re.compile(r"^(\S+) (-?[\d.]+) (-?[\d.]+) (-?[\d.]+) (-?[\d.]+) (\d+) (\d+)$")
+REFERENCE = re.compile(r"-reference_pin \[get_pins \{(.+?)\}\]")
 
 # Port budgets of port_delays.tcl
 PORT_MAX = 625.0
@@ -220,6 +221,7 @@ def port_delays(netlist, sdc, block):
     clocks = set()
     delays = {}
     values = {}
+    references = set()
     excluded = []
     for line in sdc.splitlines():
         if line.startswith("create_clock"):
@@ -235,39 +237,41 @@ def port_delays(netlist, sdc, block):
             bounds = {bound for bound in ("min", "max") if f"-{bound}" in flags}
             for bound in bounds:
                 values.setdefault((kind, bound), set()).add(float(delay.group(2)))
+            reference = REFERENCE.search(delay.group(3))
+            references.add(reference.group(1) if reference else None)
             for name in (delay.group(4) or delay.group(5)).split():
                 delays.setdefault((kind, name), set()).update(bounds)
 
     missing = [name for name, direction in sorted(ports.items())
                if name not in clocks and delays.get((direction, name)) != {"min", "max"}]
-    return len(ports) - len(clocks), missing, excluded, port_edges(values)
+    return len(ports) - len(clocks), missing, excluded, reference_edge(values, references)
 
 
-def port_edges(values):
-    """The early and late clock edges that the port delays refer to, in ps."""
-    for key in (("input", "max"), ("input", "min"), ("output", "max"), ("output", "min")):
-        if len(values.get(key, ())) != 1:
-            found = sorted(values.get(key, ()))
-            raise Failure(f"6_final.sdc: {key[0]} {key[1]} delays are {found}, not one value")
-    value = {key: next(iter(found)) for key, found in values.items()}
-    early = value["input", "min"] - PORT_MIN
-    late = value["input", "max"] - PORT_MAX
-    if abs(PORT_MAX - value["output", "max"] - early) > 0.01:
-        raise Failure("6_final.sdc: the output maximum refers to another edge than the input minimum")
-    if abs(PORT_MIN - value["output", "min"] - late) > 0.01:
-        raise Failure("6_final.sdc: the output minimum refers to another edge than the input maximum")
-    return early, late
+def reference_edge(values, references):
+    """Checks that every port delay is its budget beyond one reference pin."""
+    expected = {("input", "max"): PORT_MAX, ("input", "min"): PORT_MIN,
+                ("output", "max"): PORT_MAX, ("output", "min"): PORT_MIN}
+    for key, budget in expected.items():
+        if values.get(key) != {budget}:
+            raise Failure(f"6_final.sdc: {key[0]} {key[1]} delays are "
+                          f"{sorted(values.get(key, ()))}, not the budget {budget}")
+    if len(references) != 1 or None in references:
+        raise Failure(f"6_final.sdc: port delays refer to {len(references)} edges, not one "
+                      f"reference pin")
+    return next(iter(references)).replace("\\", "")
 
 
-def tree_rows(lines):
-    """Mean, earliest and latest register clock arrival per corner at sign-off."""
+def tree_rows(lines, reference):
+    """Reference edge, mean, earliest and latest register clock arrival per corner."""
+    if not lines or lines[0].strip() != f"reference {reference}":
+        raise Failure("6_signoff.rpt: tree section does not name the reference pin of 6_final.sdc")
     rows = {}
-    for line in lines:
+    for line in lines[1:]:
         row = TREE_ROW.match(line.strip())
         if not row:
             raise Failure(f"6_signoff.rpt: tree line not parsed: {line.strip()}")
-        corner, mean, earliest, latest, count, total = row.groups()
-        rows[corner] = (float(mean), float(earliest), float(latest), int(count), int(total))
+        corner, *figures, count, total = row.groups()
+        rows[corner] = tuple(float(value) for value in figures) + (int(count), int(total))
     for corner in ("WC", "BC"):
         if corner not in rows:
             raise Failure(f"6_signoff.rpt: no tree figures at {corner}")
@@ -315,18 +319,18 @@ def pnr_report(block, work, size):
     constraints = [line for line in section(signoff, "constraints", "6_signoff.rpt")
                    if line.strip()]
 
-    timed_ports, missing, excluded, edges = port_delays(read(results / "6_final.v"),
-                                                        read(results / "6_final.sdc"), block)
-    tree = tree_rows(section(signoff, "tree", "6_signoff.rpt"))
+    timed_ports, missing, excluded, reference = port_delays(read(results / "6_final.v"),
+                                                            read(results / "6_final.sdc"), block)
+    tree = tree_rows(section(signoff, "tree", "6_signoff.rpt"), reference)
 
     checks = [
         ("Area, um2", f"{area:.1f}", True),
         ("Cells, tap cells included", f"{cells}", True),
         ("Flip-flops", f"{flops}", True),
-        ("Port edge early / late, ps", f"{edges[0]:.1f} / {edges[1]:.1f}", True),
     ]
     for corner in ("WC", "BC"):
-        mean, earliest, latest, count, total = tree[corner]
+        edge, mean, earliest, latest, count, total = tree[corner]
+        checks.append((f"Port edge {corner}, ps", f"{edge:.1f}", True))
         checks.append((f"Routed tree {corner}, ps", f"{mean:.1f} ({earliest:.1f} to {latest:.1f})",
                        count == total))
     for corner in ("WC", "BC"):
@@ -343,6 +347,7 @@ def pnr_report(block, work, size):
     ]
 
     print(f"Layout of {block} at the {size} layout sizes, ASAP7 WC and BC, clock period {period} ps")
+    print(f"Port delays refer to the clock pin {reference}")
     print()
     for label, value, passed in checks:
         print(f"  {label:34} {value:>24}{'' if passed else '  FAIL'}")

@@ -34,15 +34,35 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
-# Clock tree per corner
+# Clock tree and reference edge per corner
 # -----------------------------------------------------------------------------
-# The port edges in the constraints were measured at global routing, and the
-# routed tree is measured again here to show how far it moved.
+# The port delays refer to one register clock pin, chosen at the last
+# repair. Its routed arrival is set beside the routed tree's mean.
 source [file join [file dirname [info script]] port_delays.tcl]
+set sdc [open $::env(RESULTS_DIR)/6_final.sdc]
+set found [regexp -- {-reference_pin \[get_pins \{(.+?)\}\]} [read $sdc] -> reference]
+close $sdc
+if { !$found } {
+  error "signoff.tcl: 6_final.sdc has no reference pin"
+}
+# names are compared without their escapes
+set reference [string map {\\ ""} $reference]
+set tree [tq_tree_latency]
+set arrivals {}
+dict for {name values} [dict get $tree arrivals] {
+  if { [string map {\\ ""} $name] eq $reference } {
+    set arrivals $values
+  }
+}
+if { $arrivals eq "" } {
+  error "signoff.tcl: reference pin $reference has no clock arrival"
+}
 section $report "STA-SECTION tree"
-dict for {corner figures} [tq_tree_latency] {
-  lassign $figures mean earliest latest count total
-  section $report [format "%s %.1f %.1f %.1f %d %d" $corner $mean $earliest $latest $count $total]
+section $report "reference $reference"
+foreach corner [tq_corners] arrival $arrivals {
+  lassign [dict get $tree corner $corner] mean earliest latest count
+  section $report [format "%s %.1f %.1f %.1f %.1f %d %d" $corner $arrival $mean $earliest \
+    $latest $count [dict get $tree pins]]
 }
 section $report "STA-SECTION-END tree"
 
