@@ -21,7 +21,7 @@ proc tq_data_inputs {} {
 }
 
 # With no reference pin the delays refer to the ideal edge
-proc tq_port_delays { {reference ""} {output_hold_guard 0} } {
+proc tq_port_delays { {reference ""} } {
   set inputs  [tq_data_inputs]
   set outputs [all_outputs]
   set edge    {}
@@ -35,7 +35,7 @@ proc tq_port_delays { {reference ""} {output_hold_guard 0} } {
 
   # capture at the reference edge
   set_output_delay -clock clk {*}$edge -max $::tq_port_max $outputs
-  set_output_delay -clock clk {*}$edge -min [expr {$::tq_port_min - $output_hold_guard}] $outputs
+  set_output_delay -clock clk {*}$edge -min $::tq_port_min $outputs
 }
 
 # -----------------------------------------------------------------------------
