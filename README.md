@@ -180,24 +180,26 @@ part of it.
 `.ci/run` from a fresh clone with an empty HOME, under `/usr/bin/time -v`,
 took 14.9 minutes of wall time on an 8-core machine and 108.9 minutes of
 CPU time (6,128.9 s user and 402.2 s system), with no layout running. In
-wall time by target: lint 31.0 s, elab 25.0 s, test 14.3 min, formal
-4.0 min, mutants 11.5 min and coverage 1.6 s, the last reporting from the
-data that make test left. The benches took 76.7 of the 108.9 CPU-minutes
-(make test prints each bench's CPU time), tb_chain 970.9 s and tb_top
-929.5 s the largest. An earlier run on the same machine, before the
-chained bench gained its nine-stage case, took 89.5 CPU-minutes and 11.9
-minutes of wall time, with tb_top at 709.9 s, so the figures vary by about
-a fifth from run to run. Two later runs, with two layouts sharing the
-cores, took 27.9 and 34.2 minutes of wall time and 120.0 and 135.4
-CPU-minutes, the first on the RTL and tests of the run above and the
-second after mutant m73 was added (7,709.0 s user and 417.8 s system). A
-run of the current tree, with mutant m74 and one layout sharing the cores,
-took 22.4 minutes and 93.0 CPU-minutes (5,168.0 s user and 413.9 s
-system). The run of the release tree, with six job slots (`TQ_JOBS=6`)
-beside the tq_puppi layout and two full-size syntheses, took 32.5 minutes
-and 113.3 CPU-minutes (6,428.1 s user and 370.5 s system), and left 1.8 GB
-in `build/`. On a two-core machine the same work needs at least about 55
-minutes of wall time. That was not measured.
+wall time by target: lint 31.0 s, elab 25.0 s, test 14.3 min, formal 4.0
+min, mutants 11.5 min and coverage 1.6 s, the last reporting from the data
+that make test left. The benches took 76.7 of the 108.9 CPU-minutes (make
+test prints each bench's CPU time), tb_chain 970.9 s and tb_top 929.5 s the
+largest. An earlier run on the same machine, before the chained bench
+gained its nine-stage case, took 89.5 CPU-minutes and 11.9 minutes of wall
+time, with tb_top at 709.9 s, so the figures vary by about a fifth from run
+to run. Two later runs, with two layouts sharing the cores, took 27.9 and
+34.2 minutes of wall time and 120.0 and 135.4 CPU-minutes, the first on the
+RTL and tests of the run above and the second after mutant m73 was added
+(7,709.0 s user and 417.8 s system). A run with mutant m74 and one layout
+sharing the cores, took 22.4 minutes and 93.0 CPU-minutes (5,168.0 s user
+and 413.9 s system). The run of the release tree, with six job slots
+(`TQ_JOBS=6`) beside the tq_puppi layout and two full-size syntheses, took
+32.5 minutes and 113.3 CPU-minutes (6,428.1 s user and 370.5 s system), and
+left 1.8 GB in `build/`. A run of the current tests with four job slots
+(`TQ_JOBS=4`) beside two layouts took 25.9 minutes and 84.7 CPU-minutes
+(4,797.7 s user and 282.6 s system), and left 1.8 GB in `build/`. On a
+two-core machine the same work needs at least about 55 minutes of wall
+time. That was not measured.
 
 The run with mutant m74 held at most 2.5 GB in its clone (sampled every
 20 s) and left 1.8 GB in `build/`, which `.ci/run` prints at the end with
@@ -246,68 +248,59 @@ Layout (`make pnr UNIT=... SIZE=...`) is run unit by unit, because the whole
 block at reduced capacities synthesizes to about 148,000 cells.
 `syn/tq_pfc/config.mk` holds two sets of layout capacities: `reduced`, with
 4 tracks and 4 charged slots, 2 hadronic and 2 EM clusters, 1 muon and 4
-neutral slots per region, and `small`, with 2, 2, 1, 1, 1 and 2, at which
-tq_puppi was laid out before it was at the reduced set, where it is 52,367
-cells before placement. Every unit is laid out at the reduced set. The
-layout-capacity top-level test (`tb_reduced`) runs at both sets, and `make
-gates` at the reduced set. Sign-off is every net routed, no router DRC
-violation, and no negative setup or hold slack at the WC and BC corners,
-with minimum and maximum delays on every port.
+neutral slots per region, and `small`, with 2, 2, 1, 1, 1 and 2. Every unit
+is laid out at the reduced set, where tq_puppi is 52,367 cells before
+placement. The layout-capacity top-level test (`tb_reduced`) runs at both
+sets, and `make gates` at the reduced set. Sign-off is every net routed, no
+router DRC violation, and no negative setup or hold slack at the WC and BC
+corners, with minimum and maximum delays on every port.
 
 The port delays of every layout follow one rule for all units of the three
 blocks (`syn/constraint.sdc` and `syn/port_delays.tcl`). A port faces a
-flip-flop of a neighbour on the same clock tree, so after the tree is built
-each timing repair refers the ports' launch and capture edges to the mean
-insertion delay of the design's own registers, measured on its tree, and
-keeps the 625 ps maximum and 50 ps minimum budgets beyond that edge. The
-clock, its uncertainty and the budgets are unchanged, and no path has an
-exception. An earlier rule took the port edges from the ideal clock.
+flip-flop of a neighbour on the same clock tree, so its launch and capture
+edge is a clock arrival on the design's own tree, and the 625 ps maximum
+and 50 ps minimum budgets are kept beyond that edge. Before the tree is
+built the edge is the ideal one. Each timing repair after the tree is built
+measures the clock arrival of every register at WC and at BC, and refers
+the port delays (`-reference_pin`) to the clock pin of the register that
+lies nearest the mean arrival of its corner's registers at both corners.
+STA takes that pin's arrival at each corner from the corner's own tree, so
+each corner is checked against its own edge, and at sign-off the edge is
+the pin's arrival on the routed tree. The clock, its uncertainty and the
+budgets are unchanged, and no path has an exception.
 
-Hold repair (`syn/repair_limit.tcl`) treats every output port 30 ps more
-strictly than sign-off does, because the extracted tree after detailed
-routing is up to 30 ps faster than its estimate at global routing, while
-the ports keep the edge measured there. Without this guard tq_ctrl,
-tq_regbuf and tq_pvfind each missed hold at BC on an output port by 0.8 to
-12.6 ps. Sign-off checks the rule's own delays. The table below gives each
-unit's latest layout, the rule it ran under, and whether its hold repair
-had the output guard.
+Hold repair (`syn/repair_limit.tcl`) sees the ports as sign-off does, with
+the 20 ps hold margin of every other path. The extracted tree after
+detailed routing was 12 to 36 ps faster than its estimate at global
+routing in the layouts run under the rule, and the reference edge moved
+with it: `make pnr` reports the edge and the routed tree's mean at each
+corner, and they differ by 2.0 ps at most. The table below gives each
+unit's latest layout, the port rule it ran under and, for the rule, the
+edge at WC and BC.
 
-| Unit | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
-|---|---|---|---|---|---|---|---|---|
-| tq_ctrl | Current, guarded | 23,288 | 2,888.4 | +896.4 / +1545.6 | +42.9 / +16.7 | 0 | 0 of 22,392 | Met |
-| tq_ingress | Current, guarded | 23,394 | 2,943.4 | +1207.0 / +1807.4 | +36.4 / +9.5 | 0 | 0 of 22,466 | Met |
-| tq_regbuf | Current, guarded | 36,687 | 4,734.7 | +1415.4 / +1827.1 | +44.3 / +16.5 | 0 | 0 of 37,116 | Met |
-| tq_link | Current, guarded | 34,952 | 4,240.4 | +1447.7 / +1930.0 | +36.8 / +14.8 | 0 | 0 of 34,353 | Met |
-| tq_vtxassoc | Current, guarded | 5,840 | 642.3 | +1312.7 / +1884.5 | +42.9 / +19.1 | 0 | 0 of 5,697 | Met |
-| tq_puppi | Current, guarded | 69,281 | 8,697.0 | +1354.7 / +1998.1 | +47.4 / +14.3 | 0 | 0 of 67,494 | Met |
-| tq_puppi, small set | Current, guarded | 34,839 | 4,359.2 | +1644.1 / +1999.4 | +40.9 / +14.2 | 0 | 0 of 34,074 | Met |
-| tq_outsort | Current, guarded | 15,915 | 2,109.0 | +1378.4 / +1877.1 | +39.0 / +15.1 | 0 | 0 of 15,550 | Met |
+| Unit | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Port edge WC / BC, ps | Router DRC | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| tq_ctrl | Averaged edge | 23,288 | 2,888.4 | +896.4 / +1545.6 | +42.9 / +16.7 | - | 0 | 0 of 22,392 | Met under the averaged edge only |
+| tq_ingress | Averaged edge | 23,394 | 2,943.4 | +1207.0 / +1807.4 | +36.4 / +9.5 | - | 0 | 0 of 22,466 | Met under the averaged edge only |
+| tq_regbuf | Averaged edge | 36,687 | 4,734.7 | +1415.4 / +1827.1 | +44.3 / +16.5 | - | 0 | 0 of 37,116 | Met under the averaged edge only |
+| tq_link | Averaged edge | 34,952 | 4,240.4 | +1447.7 / +1930.0 | +36.8 / +14.8 | - | 0 | 0 of 34,353 | Met under the averaged edge only |
+| tq_vtxassoc | Reference pin | 5,524 | 619.3 | +1302.6 / +1929.0 | +50.6 / +19.1 | 123.4 / 70.6 | 0 | 0 of 5,381 | Met |
+| tq_puppi | Averaged edge | 69,281 | 8,697.0 | +1354.7 / +1998.1 | +47.4 / +14.3 | - | 0 | 0 of 67,494 | Met under the averaged edge only |
+| tq_outsort | Averaged edge | 15,915 | 2,109.0 | +1378.4 / +1877.1 | +39.0 / +15.1 | - | 0 | 0 of 15,550 | Met under the averaged edge only |
 
-tq_regbuf's third run under the current rule, at the reduced set and
-without the guard, was the first to reach sign-off (35,845 cells, hold
-+45.4 / -12.6 ps). Its tree measured an insertion delay of 245.1 ps
-(registers from 180.6 to 324.0 ps), and after global routing the ports
-were referred to 202.3 ps (registers from 146.2 ps). After detailed routing
-the register of output rb_had[49] was clocked at 122.6 ps, and its data
-reached the port at 189.7 ps against the 202.3 ps the minimum delay
-requires. tq_ctrl's first run missed in the same way on output
-cfg_bank0[118], by 0.8 ps (21,134 cells, hold +40.6 / -0.8 ps). With the
-guard both met sign-off. tq_regbuf's hold repair at the tree then fixed
-4,770 endpoints with 9,036 buffers (8,186 without the guard). Two earlier
-tq_regbuf runs under the rule were stopped in detailed routing.
-
-tq_link and tq_puppi at the small set met sign-off on their first
-complete runs under the current rule, both with the guard. Hold repair at
-the tree fixed 2,876 and 3,811 endpoints with 5,408 and 8,561 buffers, and
-after global routing 50 and 84 endpoints with 52 and 86 buffers.
-
-tq_puppi at the reduced set met sign-off on its first run, with the guard.
-The run took about 95 minutes on 8 cores, and detailed routing peaked at
-18.9 GB of memory. Its tree measured an insertion delay of 247.8 ps
-(registers from 178.1 to 334.2 ps). Hold repair there fixed 6,801
-endpoints with 15,772 buffers, about a quarter of the cells, and after
-global routing 131 endpoints with 131 buffers. The small-set row stays in
-the table as the run before.
+The layouts under the averaged edge were run with an earlier form of the
+flow. It took one edge for both corners, the mean over the registers of the
+midpoint between each one's earliest arrival (at BC) and latest arrival (at
+WC), and its hold repair saw every output port 30 ps more strictly than
+sign-off. Against the rule, that edge is later than the BC tree and earlier
+than the WC tree by half the difference of the two trees' means, which is
+53 to 95 ps in the layouts run under the rule. Input hold at BC and output
+hold at WC were therefore checked about 27 to 48 ps less strictly than the
+rule asks, and so were input setup at WC and output setup at BC. That is
+more than the worst hold slack of those layouts at BC (+9.5 to +16.7 ps)
+and about as much as at WC (+36.4 to +47.4 ps), so they do not show
+sign-off under the rule. tq_puppi's layout at the reduced set took about 95
+minutes on 8 cores, and detailed routing peaked at 18.9 GB of memory.
 
 ### tq_jetmet
 
@@ -343,18 +336,15 @@ layout sizes, 2 ranks per region and 4 jets per event (`TQ_SIZE=reduced` in
 `syn/tq_jetmet/config.mk`), the sizes of the layout-size top-level test
 (`tb_jm_reduced`) and of `make gates BLOCK=tq_jetmet`. The whole block is
 79,539 cells there, and tq_jm_cone 34,530 before placement. Sign-off and
-port rule are those of tq_pfc. Every row is of the current RTL, tq_jm_ctrl
-on the shared control modules, and every unit meets sign-off with the
-output guard. tq_jm_ctrl, tq_jm_ingress and tq_jm_outsort had met it
-before without the guard, with hold at BC of +12.9, +6.5 and +9.1 ps.
+port rule are those of tq_pfc, and every unit meets sign-off.
 
-| Unit | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
-|---|---|---|---|---|---|---|---|---|
-| tq_jm_ctrl | Current, guarded | 7,282 | 919.3 | +1405.2 / +1632.4 | +37.8 / +15.7 | 0 | 0 of 7,074 | Met |
-| tq_jm_ingress | Current, guarded | 6,191 | 690.7 | +1880.1 / +2141.7 | +30.4 / +17.8 | 0 | 0 of 6,096 | Met |
-| tq_jm_cone | Current, guarded | 38,246 | 4,486.2 | +1231.0 / +1526.2 | +44.5 / +16.3 | 0 | 0 of 37,104 | Met |
-| tq_jm_met | Current, guarded | 37,439 | 4,704.2 | +1473.3 / +2103.2 | +49.4 / +14.8 | 0 | 0 of 35,810 | Met |
-| tq_jm_outsort | Current, guarded | 4,955 | 619.6 | +1809.3 / +2090.1 | +34.0 / +17.6 | 0 | 0 of 4,957 | Met |
+| Unit | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Port edge WC / BC, ps | Router DRC | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| tq_jm_ctrl | Reference pin | 6,994 | 898.3 | +1405.2 / +1631.6 | +47.8 / +17.8 | 127.7 / 70.5 | 0 | 0 of 6,786 | Met |
+| tq_jm_ingress | Reference pin | 4,903 | 596.8 | +1847.5 / +2177.4 | +39.4 / +17.2 | 140.3 / 71.8 | 0 | 0 of 4,808 | Met |
+| tq_jm_cone | Reference pin | 38,235 | 4,485.4 | +1231.7 / +1520.9 | +47.7 / +16.1 | 179.8 / 106.4 | 0 | 0 of 37,093 | Met |
+| tq_jm_met | Reference pin | 37,184 | 4,685.6 | +1471.9 / +2175.8 | +43.8 / +15.0 | 216.4 / 128.5 | 0 | 0 of 35,555 | Met |
+| tq_jm_outsort | Reference pin | 4,753 | 604.8 | +1793.0 / +2146.8 | +45.0 / +17.6 | 136.0 / 69.5 | 0 | 0 of 4,755 | Met |
 
 ### tq_pvfind
 
@@ -388,44 +378,29 @@ Layout (`make pnr BLOCK=tq_pvfind`) is of the whole block at 32 bins of 32
 z0 LSB (`TQ_SIZE=reduced` in `syn/tq_pvfind/config.mk`), the size of the
 layout-size top-level test (`tb_pv_reduced`) and of `make gates
 BLOCK=tq_pvfind`, 39,312 cells before placement, under tq_pfc's sign-off
-and port rule. The latest run, with the output guard of hold repair, meets
-sign-off. The run before it, without the guard, missed hold at BC by
-9.9 ps and met every other check.
+and port rule. It meets sign-off.
 
-| Block | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Router DRC | Unrouted nets | Result |
-|---|---|---|---|---|---|---|---|---|
-| tq_pvfind, 32 bins | Current, guarded | 43,669 | 5,713.2 | +1224.8 / +1675.1 | +54.2 / +13.4 | 0 | 0 of 41,861 | Met |
-| tq_pvfind, 32 bins, run before | Current, no guard | 43,512 | 5,701.7 | +1220.0 / +1700.9 | +54.2 / -9.9 | 0 | 0 of 41,704 | Hold at BC missed |
+| Block | Port rule | Cells, tap cells included | Area, um2 | Setup WC / BC, ps | Hold WC / BC, ps | Port edge WC / BC, ps | Router DRC | Unrouted nets | Result |
+|---|---|---|---|---|---|---|---|---|---|
+| tq_pvfind, 32 bins | Reference pin | 43,451 | 5,697.3 | +1224.4 / +1699.2 | +54.9 / +13.8 | 229.2 / 138.6 | 0 | 0 of 41,643 | Met |
 
-In the run without the guard the clock tree measured an insertion delay of
-262.7 ps (registers from 196.6 to 334.6 ps), and hold repair there fixed
-2,307 endpoints with 4,221 buffers. After global routing the port delays
-were referred to 219.5 ps (registers from 159.1 to 286.2 ps) and 35
-endpoints were repaired with 35 buffers, each to the 20 ps margin. The
-failing path after detailed routing runs from the output register of
-m_vtx_tdata[3], clocked 135.4 ps after the edge, through a hold buffer and
-the output buffer to the port, and arrives at 209.6 ps against the 219.5 ps
-the port's minimum delay requires. An earlier run under the same rule was
-stopped in detailed routing. With the guard, on the same tree and port
-edges, hold repair fixed 2,326 endpoints with 4,380 buffers at the tree and
-33 with 33 after global routing.
+The tree measured a mean insertion delay of 310.8 ps at WC and 211.6 ps at
+BC when it was built, where hold repair fixed 2,252 endpoints with 4,160
+buffers, and 265.6 and 170.6 ps at global routing, where it fixed 35 with
+35. The routed tree's means are 230.0 and 139.2 ps, 0.8 and 0.6 ps from the
+reference edge. The run took 78 minutes on 8 cores beside other layouts,
+and detailed routing peaked at 14.9 GB of memory.
 
 ## Known issues
 
 tq_pfc:
 
-- Hold at BC on the output ports of tq_ctrl and tq_regbuf is met only with
-  the 30 ps output guard of hold repair. Without it they missed by 0.8 and
-  12.6 ps, so their margin rests on the guard's allowance for a tree that is
-  faster after detailed routing than at the last repair. The 30 ps is set
-  against the 23.6 and 23.7 ps by which the earliest register's clock moved
-  in the missed runs of tq_regbuf and tq_pvfind, a figure from those runs
-  and not a bound. tq_ingress, tq_link and tq_puppi have layouts with the
-  guard only. tq_vtxassoc and tq_outsort met sign-off both without and
-  with it, tq_outsort with hold at BC of +0.4 ps without it and +15.1 ps
-  with it. Under the earlier rule tq_regbuf missed hold in three runs,
-  because the 50 ps minimum input delay was taken from the ideal clock edge
-  while the unit's flip-flops are clocked after the tree's insertion delay.
+- tq_ctrl, tq_ingress, tq_regbuf, tq_link, tq_puppi and tq_outsort have
+  layouts under the averaged edge only, whose checks of input hold at BC
+  and output hold at WC were about 27 to 48 ps looser than the port rule,
+  so sign-off under the rule is not shown for them. They were not rerun
+  under the rule in the time available. tq_vtxassoc was, and meets
+  sign-off under it.
 - Layout is of each unit alone at the reduced set, not of the whole
   block, which is about 148,000 cells there. The release rests on the
   reduced set for every unit, tq_puppi included.
@@ -464,11 +439,6 @@ tq_jetmet:
 
 tq_pvfind:
 
-- Hold at BC is met with the 30 ps output guard of hold repair only.
-  Without it `make pnr BLOCK=tq_pvfind` missed by 9.9 ps on the output port
-  m_vtx_tdata[3], whose register's clock after routing arrived 23.7 ps
-  before the earliest register of the tree at global routing (the guard's
-  reliance is the same as tq_pfc's, in its list above).
 - The block is 256,094 cells at full size against the plan's 140,000 to
   180,000, most of it in tq_pv_peak (172,619), whose window sums, maximum
   tree and the three 256-way bin fetches are all flip-flop and mux logic. At
@@ -506,14 +476,27 @@ reads 1.0 (0x00000100), and so do the C headers in `sw/` and the register
 maps of the three interface specifications. The releases are the RTL of
 this tree, whose `git rev-parse HEAD:rtl` gives
 1c15c2d32d20128780214da3654fb39c0a42f2cb. Every check below was run on
-that RTL. Every layout that a release rests on was run with the flow files
-of `syn/` tree 7b4a0d039cdadb17de3b7d1c3e26c86ac07374c5. The current
-`syn/` differs from that tree only in the comment above the small set of
-`syn/tq_pfc/config.mk`, as `git diff 7b4a0d0 HEAD:syn` shows, and no
-layout was rerun on it. The synthesis and gate-level tests of tq_jetmet
-and tq_pvfind were rerun on that RTL with the flow files of that `syn/`
-tree and gave the figures of their tables unchanged. Gate-level
-simulation with delays was not run for any block.
+that RTL.
+
+The layouts under the port rule were run with the flow files of the current
+`syn/` tree, a5a2d298fa5d0a74e987c2198a94712d8ef3cfa9. The tq_pfc layouts
+under the averaged edge were run with the earlier `syn/` tree
+7b4a0d039cdadb17de3b7d1c3e26c86ac07374c5, which measured the tree over both
+corners at once. The synthesis and gate-level tests of tq_jetmet and
+tq_pvfind were rerun on the release RTL with that earlier tree and gave the
+figures of their tables unchanged. The flow files changed since then only
+in the port delays after the clock tree is built and in the layout reports,
+which synthesis and the gate-level tests do not reach, so these were not
+rerun. Gate-level simulation with delays was not run for any block.
+
+The three interface specifications now state behaviour that they left
+open at the release: the stored width of the RES and CDF entries, STATE on
+the first cycles of an event, when REF_PORT is read, an APB access held
+through presetn, snapshots and counter increments at a datapath reset,
+and the joint reset needed at power-up. `sw/tq_pfc_regs.h` gained the
+field masks of RES and CDF. Each statement was checked against the RTL.
+The RTL, the register addresses and reset values, and every check are
+unchanged by them.
 
 ### tq_pfc 1.0
 
@@ -522,12 +505,13 @@ The checks of the tq_pfc release are listed below.
 | Check | Result | Make target |
 |---|---|---|
 | Lint, elaboration, tests, proofs, mutants and coverage of the three blocks | Pass | `make lint elab test formal mutants coverage` |
-| Layout of each of the seven units at the reduced set | Every unit meets sign-off (tq_pfc's layout table) | `make pnr UNIT=... SIZE=reduced` |
+| Layout of each of the seven units at the reduced set | tq_vtxassoc meets sign-off under the port rule. The other six meet it under the averaged edge only, so their sign-off under the rule is not shown (tq_pfc's layout table and first known issue) | `make pnr UNIT=... SIZE=reduced` |
 | Gate-level test at the reduced set, reset from X | Pass on the 148,362-cell netlist | `make gates` |
 | Full-size synthesis, ASAP7 slow corner at 320 MHz | Worst slack +1579.2 ps before placement | `make synth` |
 
 The known issues of tq_pfc list no missing feature, data corruption or
-hang.
+hang. The release does not claim layout sign-off under the port rule for
+the six units that were not rerun.
 
 ### tq_jetmet 1.0
 
@@ -536,7 +520,7 @@ The checks of the tq_jetmet release are listed below.
 | Check | Result | Make target |
 |---|---|---|
 | Lint, elaboration, tests, proofs, mutants and coverage of the three blocks | Pass | `make lint elab test formal mutants coverage` |
-| Layout of each of the five units at the layout sizes | Every unit meets sign-off (tq_jetmet's layout table) | `make pnr BLOCK=tq_jetmet UNIT=...` |
+| Layout of each of the five units at the layout sizes | Every unit meets sign-off under the port rule (tq_jetmet's layout table) | `make pnr BLOCK=tq_jetmet UNIT=...` |
 | Gate-level test at the layout sizes, reset from X | Pass on the 79,539-cell netlist, latency 150 | `make gates BLOCK=tq_jetmet` |
 | Full-size synthesis, ASAP7 slow corner at 320 MHz | Worst slack +1681.9 ps before placement | `make synth BLOCK=tq_jetmet` |
 
@@ -550,10 +534,9 @@ The checks of the tq_pvfind release are listed below.
 | Check | Result | Make target |
 |---|---|---|
 | Lint, elaboration, tests, proofs, mutants and coverage of the three blocks | Pass | `make lint elab test formal mutants coverage` |
-| Layout of the whole block at 32 bins | Meets sign-off, with the output guard (tq_pvfind's layout table) | `make pnr BLOCK=tq_pvfind` |
+| Layout of the whole block at 32 bins | Meets sign-off under the port rule (tq_pvfind's layout table) | `make pnr BLOCK=tq_pvfind` |
 | Gate-level test at 32 bins, reset from X | Pass on the 39,312-cell netlist, latency 64 | `make gates BLOCK=tq_pvfind` |
 | Full-size synthesis, ASAP7 slow corner at 320 MHz | Worst slack +1770.8 ps before placement | `make synth BLOCK=tq_pvfind` |
 
 The known issues of tq_pvfind list no missing feature, data corruption or
-hang. Its hold margin at BC rests on the output guard, as its first known
-issue states.
+hang.
