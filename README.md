@@ -191,7 +191,7 @@ to run. Two later runs, with two layouts sharing the cores, took 27.9 and
 34.2 minutes of wall time and 120.0 and 135.4 CPU-minutes, the first on the
 RTL and tests of the run above and the second after mutant m73 was added
 (7,709.0 s user and 417.8 s system). A run with mutant m74 and one layout
-sharing the cores, took 22.4 minutes and 93.0 CPU-minutes (5,168.0 s user
+sharing the cores took 22.4 minutes and 93.0 CPU-minutes (5,168.0 s user
 and 413.9 s system). The run of the release tree, with six job slots
 (`TQ_JOBS=6`) beside the tq_puppi layout and two full-size syntheses, took
 32.5 minutes and 113.3 CPU-minutes (6,428.1 s user and 370.5 s system), and
